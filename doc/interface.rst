@@ -1,0 +1,623 @@
+Palmira-FEC interface specification
+===================================
+
+Palmira-FEC frames a 200G client stream into staircase blocks, encodes them
+with one of two shortened BCH codes and sends them on a 512-bit line word at
+450 MHz. The receiver finds the frame, decodes a six-block window and hands
+the payload back to the client. This document states what you see at the
+ports and in the registers, and it is the reference for the testbench and the
+Python model in ``dv/model``. Every number that verification needs is given
+here once. The names in ``rtl/pkg/plm_pkg.sv`` carry the same values.
+
+Ports
+-----
+
+Everything runs on one clock. All ports are sampled on its rising edge, and
+this document counts time in rising edges. A transfer or event "at edge n" is
+one that the block samples or registers at edge n. The reset of a direction
+ends at edge ``e``, the first edge at which it is inactive. For ``rst_ni`` that
+is the first edge at which the pin is high, and for a soft reset it is the edge
+after the one that completes the ``CTRL`` write clearing the bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - Core clock, 450 MHz, the line word rate.
+   * - ``rst_ni``
+     - in
+     - 1
+     - Hardware reset, active low, asynchronous assertion. Clears the whole block.
+   * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
+     - in
+     - 1
+     - APB4 control.
+   * - ``apb_paddr_i``
+     - in
+     - 12
+     - Byte address. Bits 1:0 are ignored.
+   * - ``apb_pwdata_i``
+     - in
+     - 32
+     - Write data.
+   * - ``apb_pstrb_i``
+     - in
+     - 4
+     - Write strobes. A write with any strobe low gets ``PSLVERR`` and changes nothing.
+   * - ``apb_pprot_i``
+     - in
+     - 3
+     - Ignored.
+   * - ``apb_pready_o``
+     - out
+     - 1
+     - High in every cycle outside hardware reset, so every access has zero wait states.
+   * - ``apb_prdata_o``
+     - out
+     - 32
+     - Read data, valid in the access phase of a read.
+   * - ``apb_pslverr_o``
+     - out
+     - 1
+     - Error response, see `Registers`_.
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt, the OR of the enabled status bits. Driven from a register.
+   * - ``tx_client_tvalid_i``, ``tx_client_tdata_i``
+     - in
+     - 1, 512
+     - Transmit client stream. Bit 0 of a word is sent first.
+   * - ``tx_client_tready_o``
+     - out
+     - 1
+     - High when the intake FIFO is not full. A word is accepted in a cycle in which ``tvalid`` and ``tready`` are both high.
+   * - ``tx_line_valid_o``, ``tx_line_data_o``
+     - out
+     - 1, 512
+     - Transmit line word. Bit 0 is sent first.
+   * - ``rx_line_valid_i``, ``rx_line_data_i``
+     - in
+     - 1, 512
+     - Receive line word. Bit 0 was received first. Words with ``valid`` low are ignored.
+   * - ``rx_client_tvalid_o``, ``rx_client_tdata_o``
+     - out
+     - 1, 512
+     - Receive client stream, valid only. There is no ready.
+   * - ``rx_client_tuser_o``
+     - out
+     - 1
+     - Bad-block flag, the same on every word of a block.
+   * - ``rx_client_tlast_o``
+     - out
+     - 1
+     - High on the last word delivered for a block.
+
+Line format
+-----------
+
+Bit order and blocks
+~~~~~~~~~~~~~~~~~~~~
+
+A line frame is one staircase block of 480 rows by 480 columns. The block is
+sent row by row, and within a row column 0 first. Bit ``c`` of row ``r`` is
+bit ``480*r + c`` of the frame's bit stream. The stream is cut into 450 line
+words of 512 bits, and bit ``i`` of word ``w`` is stream bit ``512*w + i``.
+Frames follow each other without a gap, so on the transmit side word 0 of
+every frame starts at bit 0 of a line word. Up to two rows complete in one
+word, and 16 rows fill every 15 words.
+
+Field and codes
+~~~~~~~~~~~~~~~
+
+The field is GF(2^10) with the primitive polynomial x^10 + x^3 + 1, and
+alpha is the class of x. A field element is a 10-bit vector whose bit ``k``
+is the coefficient of alpha^k.
+
+Both codes are binary BCH codes of length 1023 shortened to 960. Their
+generators, with bit ``k`` the coefficient of x^k, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Corrects
+     - Generator
+     - Degree
+     - Information bits a row
+   * - T3 (``0``)
+     - 3 errors
+     - ``0x50A91113`` = m1 m3 m5
+     - 30
+     - 450
+   * - T4 (``1``)
+     - 4 errors
+     - ``0x182EBE91E9B`` = m1 m3 m5 m7
+     - 40
+     - 440
+
+Here m1, m3, m5 and m7 are the minimal polynomials of alpha, alpha^3,
+alpha^5 and alpha^7 (``0x409``, ``0x40F``, ``0x50D``, ``0x7F9``).
+
+Codewords
+~~~~~~~~~
+
+Codeword ``r`` of pair ``i`` is column ``r`` of block B(i-1) followed by row
+``r`` of B(i). Position ``p`` of the codeword is B(i-1)[p][r] for ``p < 480``
+and B(i)[r][p-480] otherwise, and it is the coefficient of x^(959-p). A
+codeword uses the code of B(i), the block that carries its parity, so the pair
+that straddles a switch mixes the two codes. Row ``r`` of B(i) holds the
+information bits in columns 0 to 449 (T3) or 0 to 439 (T4) and the parity in
+the remaining columns. The parity is the remainder of the information part,
+column part included, divided by the generator, with the coefficient of x^k in
+column 479 - k. Before the first transmitted block, B(-1) is taken as all
+zero.
+
+The syndromes of a codeword are S_j = sum of alpha^(j*(959-p)) over the
+positions ``p`` that hold a one, for j = 1, 3, 5 and 7. A T3 codeword has
+S1 = S3 = S5 = 0, and a T4 codeword also has S7 = 0.
+
+Frame overhead
+~~~~~~~~~~~~~~
+
+The first 256 information bits of row 0 are the overhead field:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row 0 columns
+     - Content
+   * - 0 to 63
+     - Alignment word ``0x00004283E19A7FFF``, bit ``k`` of the value in column ``k``
+   * - 64 to 127
+     - Frame-field copy 1
+   * - 128 to 191
+     - Frame-field copy 2
+   * - 192 to 255
+     - Frame-field copy 3
+
+The alignment word differs from every shift of itself by 1 to 51 bits in at
+least 13 of the overlapping places. A receiver that accepts up to 6 mismatches
+therefore sees two hits at least 52 bits apart, and at most ten in one line
+word.
+
+The three copies are identical on transmit. Bit ``k`` of a copy is sent
+``k``-th:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy bits
+     - Field
+     - Meaning
+   * - 15:0
+     - ``frame_count``
+     - Frame count, rising by one each frame and wrapping at 2^16
+   * - 16
+     - ``code``
+     - The frame's own code, 0 for T3 and 1 for T4
+   * - 17
+     - ``next_code``
+     - The code of the frame at the end of the countdown, or ``code`` when no switch is announced
+   * - 27:18
+     - ``countdown``
+     - Frames until the switch frame, 1 to 1023, or 0 when none is announced
+   * - 36:28
+     - ``prev_words``
+     - Client words carried by the previous frame, 0 to 421
+   * - 47:37
+     - ``reserved``
+     - Zero
+   * - 63:48
+     - ``crc``
+     - CRC-16 of bits 47:0
+
+The CRC uses the generator 0x3D65 (x^16 + x^13 + x^12 + x^11 + x^10 + x^8 +
+x^6 + x^5 + x^2 + 1), which has a minimum distance of 6 over the 64-bit copy.
+The register starts at 0xFFFF. Bits 0 to 47 are shifted in, bit 0 first, and
+each step takes ``feedback = crc[15] ^ bit`` and then
+``crc = (crc << 1) ^ (feedback ? 0x3D65 : 0)``. There is no reflection and no
+final inversion. Bit ``i`` of the final register goes to copy bit ``48 + i``.
+
+Payload and fill
+~~~~~~~~~~~~~~~~
+
+The information bits of a frame, row by row and column by column, carry the
+overhead field first and then the payload: 215,744 bits in T3 and 210,944 bits
+in T4. The payload is cut into slots of 512 bits, 421 in T3 and 412 in T4.
+Slot bit ``i`` carries bit ``i`` of a client word. The last 192 payload bits of
+a T3 frame follow the last slot and are always zero.
+
+A slot carries either the next client word or fill, which is all zero. Client
+words fill the slots of a frame in order, and a frame's data ends at the first
+slot for which the intake FIFO is empty. Every later slot of that frame is
+fill, even if client words arrive meanwhile, and those words wait in the FIFO
+for the next frame. The number of data slots of a frame is sent in
+``prev_words`` of the next frame. Frame 0 after a reset sends 0.
+
+Transmit
+--------
+
+Timing
+~~~~~~
+
+Each frame has a commit edge. At it the frame count steps to the frame's
+number and the code schedule and the injection request are committed, so a
+read after it shows the new frame. Word 0 of the frame is sampled on
+``tx_line`` exactly 16 edges (``PLM_TX_COMMIT_LEAD``) after the commit edge,
+and the next commit edge is 450 edges later. A register write "in a commit
+cycle" below is one whose access phase completes at the commit edge.
+
+Frame 0 commits at edge ``e``, when the transmit reset ends, so its word 0 is
+sampled at edge ``e + 16``. ``tx_line_valid_o`` is high at every edge from then
+on and low before it.
+
+The slot whose first bit is carried by line word ``w`` is decided at the edge
+12 edges (``PLM_TX_SLOT_LEAD``) before the edge at which ``w`` is sampled. At
+most one slot starts in a line word. The slot carries data if a client word
+accepted at an earlier edge than the decision edge is still waiting in the
+FIFO. The
+FIFO holds 512 words (``PLM_TX_FIFO_DEPTH``), and ``tready`` is low exactly
+when it holds 512. The depth covers a whole frame of fill at the full client
+rate (390.6 words a frame), so a client that pauses only for ``tready`` but
+otherwise streams at 200 Gb/s is never held off.
+
+Code switching
+~~~~~~~~~~~~~~
+
+The transmitter keeps a current code, a staged code in ``TX_CODE_NEXT`` and at
+most one pending switch. A switch takes two writes: ``TX_CODE_NEXT`` stages
+the new code, and ``TX_SWITCH_AT`` names the frame count ``T`` of the first
+frame in that code.
+
+* ``TX_CODE_NEXT`` can be rewritten freely while no switch is pending.
+* An accepted ``TX_SWITCH_AT`` write copies the staged code, raises
+  ``pending`` at once and is committed at the next commit cycle. The frame
+  that commits there is the committing frame ``F``.
+* The write is accepted when ``(T - F) mod 2^16`` is 16 to 1023.
+* Every frame from ``F`` to ``T - 1`` carries ``next_code`` = the new code and
+  ``countdown`` = ``T`` minus its frame count. Frame ``T`` is the first frame
+  in the new code, carries ``countdown`` = 0, and ``pending`` clears in its
+  commit cycle. ``IRQ_STATUS.TX_SWITCHED`` is set in that cycle.
+* A write to ``TX_CODE_NEXT`` or ``TX_SWITCH_AT`` while a switch is pending, or
+  a ``TX_SWITCH_AT`` target out of range, is refused. It changes nothing and
+  sets the sticky ``TX_STATUS.refused`` bit (``IRQ_STATUS.TX_REFUSED``). The
+  flag is visible to the next read of ``TX_STATUS``.
+* A ``TX_SWITCH_AT`` write while the transmitter is held in soft reset is
+  refused. A ``TX_CODE_NEXT`` write then is accepted, and frame 0 after the
+  reset ends uses the staged code.
+
+Injection
+~~~~~~~~~
+
+A write to ``TX_INJECT`` with ``arm`` set requests one inverted line bit, at
+row ``row`` and column ``col`` of the next frame to commit. It is applied after
+encoding, so the frame leaves with exactly one bit in error. A second write
+before the commit replaces the first. A row or column above 479 is refused like
+a switch write.
+
+Receive
+-------
+
+Acquisition and lock
+~~~~~~~~~~~~~~~~~~~~
+
+The receiver compares every line word, at all 512 bit offsets, with the
+alignment word and accepts up to 6 mismatches. A hit becomes a candidate when
+at least one of the three copies that follow it passes its CRC. Lock is
+declared after three good frames at the same offset, 450 words apart, whose
+CRC-valid copies carry frame counts rising by one. A good frame is one whose
+alignment word matches with up to 6 mismatches and that has a CRC-valid copy.
+While locked, four bad frames in a row declare loss of lock.
+
+While locked, when the alignment word is missing at the expected offset but
+found within 8 bits of it, with a CRC-valid copy carrying the expected frame
+count, a slip is declared. The receiver moves to the new offset at once.
+
+Code schedule
+~~~~~~~~~~~~~
+
+The receiver keeps a schedule of the current code, the next code and the frame
+count of the switch frame, learned from ``next_code`` and ``countdown`` of the
+received copies. Every block takes the scheduled code. The copies of one frame
+override the schedule only when two CRC-valid copies agree with each other and
+disagree with it. Then the copies win and ``code_disagree`` is set. A single
+CRC-valid copy that disagrees with the schedule is ignored, because a copy
+with four bit errors can pass the CRC by accident.
+
+Decoding
+~~~~~~~~
+
+The window holds six blocks, B(m-6) to B(m-1), while B(m) arrives in block
+period ``m``. Its five pairs are (B(m-6), B(m-5)), the oldest, to
+(B(m-2), B(m-1)), the newest. In every period the receiver runs one pass over
+the newest ``RX_PASSES`` pairs, from the oldest of them to the newest. A pair
+of a marked block is skipped.
+
+The component decoder is a bounded-distance decoder. For a T4 codeword it
+finds the error pattern of weight at most 4 whose S1, S3, S5 and S7 equal the
+codeword's syndromes; for a T3 codeword the pattern of weight at most 3 with
+equal S1, S3 and S5. S7 is ignored in T3, also when a codeword is tested for
+zero. If the pattern exists and all its positions lie in 0 to 959, the bits are
+inverted. Otherwise the codeword is left as it is and tried again in the next
+pass.
+
+Two codewords of one pair share no bit, so decoding all codewords of a pair
+gives the same result in any order. An inverted bit also lies in one codeword
+of the neighbouring pair, whose syndromes change with it. Codeword ``r`` of
+pair ``j+1`` is decoded only after every inversion made in pair ``j`` of the
+same pass is reflected in its syndromes. Decoding with these rules is a
+function of the received blocks and ``RX_PASSES`` alone, and the model in
+``dv/model`` computes it. The RTL output must equal the model's bit for bit
+while no group is skipped (``RX_CNT_SKIPPED`` stays zero).
+
+Delivery
+~~~~~~~~
+
+Block B(m-7) is delivered during period ``m``. Each client word leaves a fixed
+number of cycles after the line word carrying its last payload bit arrived, so
+on a continuous line the latency is constant to the cycle and at most 3,375
+cycles (7.5 block periods). Fill is never delivered. The number of words
+delivered for a block comes from ``prev_words`` in the decoded overhead of the
+next block. Of its copies, those with a valid CRC are used when they agree.
+
+``tuser`` is set on every word of a block that:
+
+* is marked: it arrived after a slip, before lock, during loss of lock, or it is
+  the first block after lock;
+* has no trustworthy count, because no decoded copy of the next block passes
+  its CRC or two that pass disagree;
+* has a nonzero syndrome in either of its two pairs when its delivery starts;
+* whose own decoded copies name a code other than the one it was decoded with.
+
+A block without a trustworthy count is delivered with all its slots (421 in
+T3, 412 in T4). A marked block is delivered with all its slots as zero words,
+without reading the window memory. A block's flag is fixed before its first
+word leaves and never changes.
+
+Registers
+---------
+
+The registers are 32 bits wide at the byte addresses below. Reserved bits
+read as zero and ignore writes. An access to an address not in the table, a
+write to a read-only register, or a write with a value that a field does not
+allow gets ``PSLVERR`` and changes nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x504C4D46
+     - Block identifier
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0x0
+     - [0] ``tx_reset``, [1] ``rx_reset``: 1 holds that direction in reset
+   * - 0x008
+     - ``IRQ_STATUS``
+     - W1C
+     - 0x0
+     - Sticky interrupt sources, see `Interrupts`_
+   * - 0x00C
+     - ``IRQ_ENABLE``
+     - RW
+     - 0x0
+     - One enable per source
+   * - 0x010
+     - ``TX_CODE_NEXT``
+     - RW
+     - 0x0
+     - [0] staged code
+   * - 0x014
+     - ``TX_SWITCH_AT``
+     - RW
+     - 0x0
+     - [15:0] target frame count. A write arms a switch. Reads give the last accepted target
+   * - 0x018
+     - ``TX_STATUS``
+     - RO
+     - 0x0
+     - [0] ``pending``, [1] ``refused``, [2] current code, [3] next code,
+       [14:4] ``frames_to_go``, [31:16] frame count
+   * - 0x01C
+     - ``TX_INJECT``
+     - RW
+     - 0x0
+     - [8:0] ``row``, [17:9] ``col``, [31] ``arm``. ``arm`` reads 1 until the request is committed
+   * - 0x020
+     - ``RX_PASSES``
+     - RW
+     - 0x5
+     - [2:0] pairs decoded per period, 0 to 5. Values 6 and 7 get ``PSLVERR``
+   * - 0x024
+     - ``RX_STATUS``
+     - RO
+     - 0x0
+     - [0] ``locked``, [1] code, [2] ``switch_seen``, [3] ``code_disagree``,
+       [6:4] passes in effect, [31:16] frame count
+   * - 0x028
+     - ``CNT_CTRL``
+     - WO
+     - 0x0
+     - [0] ``snapshot``, [1] ``clear``. Reads return 0
+   * - 0x030
+     - ``RX_CNT_CORR_ONES``
+     - RO
+     - 0x0
+     - Snapshot of corrected bits that were one before the flip
+   * - 0x034
+     - ``RX_CNT_CORR_ZEROS``
+     - RO
+     - 0x0
+     - Snapshot of corrected bits that were zero before the flip
+   * - 0x038
+     - ``RX_CNT_FAILED_CW``
+     - RO
+     - 0x0
+     - Snapshot of codewords with a nonzero syndrome when their pair departed
+   * - 0x03C
+     - ``RX_CNT_BAD_BLOCKS``
+     - RO
+     - 0x0
+     - Snapshot of blocks delivered with ``tuser`` set
+   * - 0x040
+     - ``RX_CNT_SLIPS``
+     - RO
+     - 0x0
+     - Snapshot of slips
+   * - 0x044
+     - ``RX_CNT_SKIPPED``
+     - RO
+     - 0x0
+     - Snapshot of decoder groups skipped at the pass deadline
+
+``TX_STATUS.frames_to_go`` is ``(T - frame count) mod 2^16`` while a switch is
+pending and 0 otherwise. ``TX_STATUS.refused`` is the same sticky bit as
+``IRQ_STATUS.TX_REFUSED``. ``RX_STATUS.switch_seen`` is high while the
+receive schedule holds an announced switch, and ``code_disagree`` mirrors
+``IRQ_STATUS.RX_CODE_DISAGREE``.
+
+A write to ``RX_PASSES`` is stored at once, read back at once, and takes effect
+at the next receive block boundary. ``RX_STATUS`` shows the value in effect.
+Changing it never changes latency.
+
+Counters
+~~~~~~~~
+
+The live counters are 32 bits and saturate at 0xFFFFFFFF. A write of
+``snapshot`` copies all six into the readable registers in one cycle, so one
+read sequence is consistent. A write of ``clear`` sets all live counters to
+zero. Writing both takes the snapshot first. A counter that saturates sets
+``IRQ_STATUS.CNT_SATURATED``.
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Source
+     - Set when
+   * - 0
+     - ``TX_REFUSED``
+     - A transmit register write is refused
+   * - 1
+     - ``TX_SWITCHED``
+     - A transmit switch frame commits
+   * - 2
+     - ``RX_LOCK_CHANGE``
+     - The receiver gains or loses lock
+   * - 3
+     - ``RX_SLIP``
+     - A slip is declared
+   * - 4
+     - ``RX_SWITCH_SEEN``
+     - The receive schedule takes a new announced switch
+   * - 5
+     - ``RX_CODE_DISAGREE``
+     - Copies override the receive schedule
+   * - 6
+     - ``RX_BAD_BLOCK``
+     - A block is delivered with ``tuser`` set
+   * - 7
+     - ``CNT_SATURATED``
+     - A live counter reaches its maximum
+
+Each status bit is sticky and is cleared by writing one to it. ``irq_o`` is
+the OR of the status bits whose enable is set, taken from a register, so it
+follows a status or enable change by one edge.
+
+Resets
+------
+
+``rst_ni`` clears every register and all state. While it is low,
+``apb_pready_o``, ``tx_client_tready_o``, ``tx_line_valid_o``,
+``rx_client_tvalid_o`` and ``irq_o`` are low.
+
+``CTRL.tx_reset`` holds the transmit direction alone in reset: the intake FIFO
+is emptied, the frame count returns to 0, a pending switch and an armed
+injection are dropped, ``tready`` and ``tx_line_valid_o`` are low, and
+``TX_STATUS`` reads as its reset value apart from ``refused``. The register
+file and the receive direction are not affected, and ``TX_CODE_NEXT`` keeps
+its value. When the bit is cleared, frame 0 commits at the next edge.
+
+``CTRL.rx_reset`` holds the receive direction alone in reset: the receiver
+drops lock, the window and all blocks in it are discarded without being
+delivered, ``rx_line_valid_i`` is ignored and ``rx_client_tvalid_o`` is low.
+``RX_STATUS`` reads as its reset value. ``RX_PASSES`` and the counters keep
+their values.
+
+Neither soft reset affects the APB port. After ``rst_ni`` ends at edge ``e``,
+``apb_pready_o`` is high from edge ``e + 1``, so the first access can complete
+there. After either reset ends at edge ``e``, the client and line ports of that
+direction can take a transfer from edge ``e + 1``.
+
+Requests that meet
+------------------
+
+A register write takes effect at the end of its access cycle. Where it meets
+a hardware event in the same cycle, the outcome is fixed as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - ``TX_SWITCH_AT`` write in a commit cycle
+     - Ordered after the commit. The committing frame is the one after the
+       frame that commits in that cycle.
+   * - ``TX_CODE_NEXT`` or ``TX_SWITCH_AT`` write in the commit cycle of the switch frame
+     - Ordered after the commit, so ``pending`` is already clear and the write is
+       judged like any other.
+   * - ``TX_CODE_NEXT`` write in the commit cycle that takes an armed switch
+     - Refused, because ``pending`` is set.
+   * - ``TX_INJECT`` write in a commit cycle
+     - Applies to the frame after the one that commits in that cycle.
+   * - W1C write to a status bit in the cycle the source sets it
+     - The set wins and the bit stays 1.
+   * - ``snapshot`` in a cycle in which a counter increments
+     - The snapshot holds the value before the increment. The live counter keeps it.
+   * - ``clear`` in a cycle in which a counter increments
+     - The counter holds the increment of that cycle.
+   * - ``RX_PASSES`` write in a receive block-boundary cycle
+     - Takes effect at the following boundary.
+   * - ``CTRL`` write that ends a soft reset at access edge ``c``
+     - The reset ends at edge ``c + 1``, frame 0 of the transmitter commits
+       there, and the ports of that direction take transfers from ``c + 2``.
+
+Constants for verification
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+   * - ``PLM_TX_COMMIT_LEAD``
+     - 16 cycles from a commit cycle to word 0 of that frame on ``tx_line``
+   * - ``PLM_TX_SLOT_LEAD``
+     - 12 cycles from a slot decision to the line word holding the slot's first bit
+   * - ``PLM_TX_FIFO_DEPTH``
+     - 512 client words
+   * - ``PLM_ALIGN_WORD``
+     - 0x00004283E19A7FFF
+   * - ``PLM_CRC_POLY``, ``PLM_CRC_INIT``
+     - 0x3D65, 0xFFFF

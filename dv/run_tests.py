@@ -1,0 +1,142 @@
+#!/usr/bin/env python3
+# Test runner
+
+import argparse
+import pathlib
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+BUILD = ROOT / "build" / "test"
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--x-assign", "unique", "--x-initial", "unique", "-O2", "-j", "2",
+    "-CFLAGS", "-O1",
+]
+
+
+def read_lists(selected):
+    # Collect test lines from every list file
+    tests = []
+    for list_file in sorted((ROOT / "dv" / "lists").glob("*.list")):
+        for line in list_file.read_text().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = shlex.split(line)
+            kind, name = fields[0], fields[1]
+            if selected and not any(name.startswith(pattern) for pattern in selected):
+                continue
+            tests.append((kind, name, fields[2:], list_file.name))
+    return tests
+
+
+def known_failures():
+    path = ROOT / "dv" / "lists" / "known_failures.txt"
+    if not path.exists():
+        return {}
+    known = {}
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("#"):
+            name, _, reason = line.partition(" ")
+            known[name] = reason.strip()
+    return known
+
+
+def run(cmd, log, timeout, cwd=ROOT):
+    # Run one command and keep its output in a log
+    with open(log, "w") as handle:
+        try:
+            result = subprocess.run(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+            return result.returncode
+        except subprocess.TimeoutExpired:
+            handle.write(f"\nTIMEOUT after {timeout} s\n")
+            return 124
+
+
+def run_sv(name, args, timeout):
+    filelist, top = args[0], args[1]
+    plusargs = args[2:]
+    out = BUILD / name
+    out.mkdir(parents=True, exist_ok=True)
+    build_cmd = ["verilator", *VERILATOR_FLAGS, "-f", str(ROOT / filelist), "--top-module", top,
+                 "-Mdir", str(out / "obj"), "-o", "sim", "+incdir+" + str(ROOT / "rtl" / "common")]
+    if run(build_cmd, out / "build.log", timeout) != 0:
+        return False, "build failed, see " + str((out / "build.log").relative_to(ROOT))
+    sim_cmd = [str(out / "obj" / "sim"), "+verilator+rand+reset+2", "+verilator+seed+7", *plusargs]
+    code = run(sim_cmd, out / "sim.log", timeout, cwd=out)
+    text = (out / "sim.log").read_text(errors="replace")
+    passed = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+    return passed, "" if passed else "see " + str((out / "sim.log").relative_to(ROOT))
+
+
+def run_svpy(name, args, timeout):
+    # Simulate, then let a Python checker judge the trace the simulation wrote
+    filelist, top, checker = args[0], args[1], args[2]
+    ok, detail = run_sv(name, [filelist, top, *args[3:]], timeout)
+    if not ok:
+        return ok, detail
+    out = BUILD / name
+    code = run([sys.executable, str(ROOT / checker), str(out)], out / "check.log", timeout)
+    text = (out / "check.log").read_text(errors="replace")
+    passed = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+    return passed, "" if passed else "see " + str((out / "check.log").relative_to(ROOT))
+
+
+def run_py(name, args, timeout):
+    out = BUILD / name
+    out.mkdir(parents=True, exist_ok=True)
+    code = run([sys.executable, str(ROOT / args[0]), *args[1:]], out / "run.log", timeout)
+    text = (out / "run.log").read_text(errors="replace")
+    passed = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+    return passed, "" if passed else "see " + str((out / "run.log").relative_to(ROOT))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("names", nargs="*", help="run only tests whose name starts with one of these")
+    parser.add_argument("--timeout", type=int, default=1500)
+    options = parser.parse_args()
+
+    tests = read_lists(options.names)
+    known = known_failures()
+    if not tests:
+        print("no tests selected")
+        print("0 passed, 1 failed")
+        return 1
+
+    passed = failed = expected = 0
+    for kind, name, args, source in tests:
+        start = time.time()
+        print(f"running {name} ({source})", flush=True)
+        if kind == "sv":
+            ok, detail = run_sv(name, args, options.timeout)
+        elif kind == "svpy":
+            ok, detail = run_svpy(name, args, options.timeout)
+        elif kind == "py":
+            ok, detail = run_py(name, args, options.timeout)
+        else:
+            ok, detail = False, f"unknown test kind {kind}"
+        seconds = time.time() - start
+        if ok:
+            passed += 1
+            status = "PASS"
+        elif name in known:
+            expected += 1
+            status = "KNOWN FAIL (" + known[name] + ")"
+        else:
+            failed += 1
+            status = "FAIL"
+        print(f"  {status} {name} {seconds:.0f} s {detail}", flush=True)
+
+    if expected:
+        print(f"{expected} known failures listed in dv/lists/known_failures.txt")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
