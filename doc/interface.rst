@@ -300,8 +300,10 @@ Injection
 A write to ``TX_INJECT`` with ``arm`` set requests one inverted line bit, at
 row ``row`` and column ``col`` of the next frame to commit. It is applied after
 encoding, so the frame leaves with exactly one bit in error. A second write
-before the commit replaces the first. A row or column above 479 is refused like
-a switch write.
+before the commit replaces the first, and a write with ``arm`` clear cancels an
+armed request. A row or column above 479, or any ``TX_INJECT`` write while the
+transmitter is held in soft reset, is refused like a switch write and changes
+nothing. ``row`` and ``col`` read back the last accepted write.
 
 Receive
 -------
@@ -361,17 +363,20 @@ while no group is skipped (``RX_CNT_SKIPPED`` stays zero).
 Delivery
 ~~~~~~~~
 
-Block B(m-7) is delivered during period ``m``. Each client word leaves a fixed
+Block B(m-7) is delivered during period ``m``, as it stands after the pass of
+period ``m - 1``, which is the last pass of both its pairs. Each client word leaves a fixed
 number of cycles after the line word carrying its last payload bit arrived, so
 on a continuous line the latency is constant to the cycle and at most 3,375
 cycles (7.5 block periods). Fill is never delivered. The number of words
 delivered for a block comes from ``prev_words`` in the decoded overhead of the
-next block. Of its copies, those with a valid CRC are used when they agree.
+next block, also as it stands after the pass of period ``m - 1``. Of its copies, those with a valid CRC are used when they are identical. A
+count above the slot count of the block's code is not trustworthy.
 
 ``tuser`` is set on every word of a block that:
 
-* is marked: it arrived after a slip, before lock, during loss of lock, or it is
-  the first block after lock;
+* is marked: it is the block at which lock was declared (the first block that
+  enters the window), it arrived after a slip, or it was in the window when
+  lock was lost;
 * has no trustworthy count, because no decoded copy of the next block passes
   its CRC or two that pass disagree;
 * has a nonzero syndrome in either of its two pairs when its delivery starts;
@@ -470,7 +475,7 @@ allow gets ``PSLVERR`` and changes nothing.
      - ``RX_CNT_FAILED_CW``
      - RO
      - 0x0
-     - Snapshot of codewords with a nonzero syndrome when their pair departed
+     - Snapshot of codewords with a nonzero syndrome when their pair departed, counted only for pairs without a marked block
    * - 0x03C
      - ``RX_CNT_BAD_BLOCKS``
      - RO
@@ -488,7 +493,9 @@ allow gets ``PSLVERR`` and changes nothing.
      - Snapshot of decoder groups skipped at the pass deadline
 
 ``TX_STATUS.frames_to_go`` is ``(T - frame count) mod 2^16`` while a switch is
-pending and 0 otherwise. ``TX_STATUS.refused`` is the same sticky bit as
+pending and 0 otherwise, so it can read 1024 between an accepted write and its
+commit. ``TX_STATUS`` next code is the armed code while a switch is pending and
+the current code otherwise. ``TX_STATUS.refused`` is the same sticky bit as
 ``IRQ_STATUS.TX_REFUSED``. ``RX_STATUS.switch_seen`` is high while the
 receive schedule holds an announced switch, and ``code_disagree`` mirrors
 ``IRQ_STATUS.RX_CODE_DISAGREE``.
@@ -551,7 +558,10 @@ Resets
 ``apb_pready_o``, ``tx_client_tready_o``, ``tx_line_valid_o``,
 ``rx_client_tvalid_o`` and ``irq_o`` are low.
 
-``CTRL.tx_reset`` holds the transmit direction alone in reset: the intake FIFO
+``CTRL.tx_reset`` holds the transmit direction alone in reset from the edge
+after the write that sets it. A line word or client transfer at that edge is
+the last one of the old traffic, and a client word accepted there is dropped.
+In reset the intake FIFO
 is emptied, the frame count returns to 0, a pending switch and an armed
 injection are dropped, ``tready`` and ``tx_line_valid_o`` are low, and
 ``TX_STATUS`` reads as its reset value apart from ``refused``. The register
@@ -572,8 +582,12 @@ direction can take a transfer from edge ``e + 1``.
 Requests that meet
 ------------------
 
-A register write takes effect at the end of its access cycle. Where it meets
-a hardware event in the same cycle, the outcome is fixed as follows.
+A register write takes effect at the end of its access cycle. A read whose
+access phase completes at edge ``n`` returns the state left by edge ``n - 1``,
+so a read at a commit edge still shows the old frame. A write answered with
+``PSLVERR`` changes nothing. A refused transmit write is answered without
+``PSLVERR``. Where a write meets a hardware event in the same cycle, the
+outcome is fixed as follows.
 
 .. list-table::
    :header-rows: 1

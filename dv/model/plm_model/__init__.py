@@ -1,0 +1,1 @@
+# Palmira-FEC reference model
