@@ -86,6 +86,14 @@ def run_svpy(name, args, timeout):
     return passed, "" if passed else "see " + str((out / "check.log").relative_to(ROOT))
 
 
+def run_cmd(name, args, timeout):
+    # Run a make target or other command as one check
+    out = BUILD / name
+    out.mkdir(parents=True, exist_ok=True)
+    code = run(args, out / "run.log", timeout)
+    return code == 0, "" if code == 0 else "see " + str((out / "run.log").relative_to(ROOT))
+
+
 def run_py(name, args, timeout):
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
@@ -99,9 +107,12 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("names", nargs="*", help="run only tests whose name starts with one of these")
     parser.add_argument("--timeout", type=int, default=1500)
+    parser.add_argument("--no-checks", action="store_true", help="leave out the cmd entries (lint, elab)")
     options = parser.parse_args()
 
     tests = read_lists(options.names)
+    if options.no_checks:
+        tests = [test for test in tests if test[0] != "cmd"]
     known = known_failures()
     if not tests:
         print("no tests selected")
@@ -118,6 +129,8 @@ def main():
             ok, detail = run_svpy(name, args, options.timeout)
         elif kind == "py":
             ok, detail = run_py(name, args, options.timeout)
+        elif kind == "cmd":
+            ok, detail = run_cmd(name, args, options.timeout)
         else:
             ok, detail = False, f"unknown test kind {kind}"
         seconds = time.time() - start

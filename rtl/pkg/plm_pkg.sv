@@ -129,6 +129,22 @@ package plm_pkg;
     logic        copies_disagree;
   } plm_rx_info_t;
 
+  // Completed receive row of the arriving block
+  typedef struct packed {
+    logic                 valid;
+    logic [PLM_ROW_W-1:0] row;
+    logic [PLM_N-1:0]     bits;
+  } plm_rx_row_t;
+
+  // Syndrome contribution to one codeword of a pair, applied by XOR
+  typedef struct packed {
+    logic                 valid;
+    logic [PLM_ROW_W-1:0] codeword;
+    plm_syn_t             value;
+  } plm_syn_upd_t;
+
+  localparam int unsigned PLM_RX_ROW_LANES = 2;
+
   // Aligned receive word from the framer
   typedef struct packed {
     logic                      valid;
