@@ -1,0 +1,124 @@
+// Receive hunt run tracker
+
+`include "plm_assert.svh"
+
+module plm_rx_hunt
+  import plm_pkg::*;
+  import plm_rx_framer_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            step_i,
+    input  plm_rx_lane_t [PLM_RX_LANES-1:0] lanes_i,
+    input  logic                            hunting_i,
+    output logic         [PLM_RX_LANES-1:0] lock_lanes_o
+);
+
+  localparam int unsigned Depth = PLM_WORDS;
+  localparam int unsigned AddrW = $clog2(Depth);
+  localparam int unsigned EntryW = $bits(plm_rx_run_t) * PLM_RX_LANES;
+  localparam int unsigned RunMax = (1 << PLM_RX_RUN_W) - 1;
+
+  typedef plm_rx_run_t [PLM_RX_LANES-1:0] run_entries_t;
+
+  // Step the address one line word at a time
+  logic [AddrW-1:0] read_addr_q;
+  logic [AddrW-1:0] run_addr_q;
+  logic [AddrW-1:0] write_addr_q;
+  logic filled_q;
+  logic read_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_addr_q <= '0;
+      run_addr_q <= '0;
+      write_addr_q <= '0;
+      filled_q <= 1'b0;
+      read_valid_q <= 1'b0;
+    end else if (step_i) begin
+      read_addr_q  <= (read_addr_q == AddrW'(Depth - 1)) ? '0 : read_addr_q + 1'b1;
+      run_addr_q   <= read_addr_q;
+      write_addr_q <= run_addr_q;
+      read_valid_q <= filled_q;
+      if (read_addr_q == AddrW'(Depth - 1)) filled_q <= 1'b1;
+    end
+  end
+
+  // Keep one frame of lane results
+  run_entries_t read_entries;
+  run_entries_t write_entries;
+  logic [EntryW-1:0] read_data;
+
+  plm_ram_1r1w #(
+      .DEPTH(Depth),
+      .WIDTH(EntryW)
+  ) u_runs (
+      .clk_i       (clk_i),
+      .write_en_i  (step_i),
+      .write_addr_i(write_addr_q),
+      .write_data_i(EntryW'(write_entries)),
+      .read_en_i   (step_i),
+      .read_addr_i (read_addr_q),
+      .read_data_o (read_data)
+  );
+
+  assign read_entries = run_entries_t'(read_data);
+
+  // Extend each run by the same offset one frame later
+  run_entries_t runs_d;
+  run_entries_t runs_q;
+  logic [PLM_RX_LANES-1:0] lock_lanes_d;
+  logic [PLM_RX_LANES-1:0] lock_lanes_q;
+
+  always_comb begin
+    for (int lane = 0; lane < PLM_RX_LANES; lane++) begin
+      plm_rx_run_t stored;
+      logic [PLM_RX_LANE_POS_W-1:0] position;
+      logic candidate;
+      logic chained;
+
+      stored = read_entries[lane];
+      position = PLM_RX_LANE_POS_W'(lanes_i[lane].offset - PLM_RX_OFS_W'(lane * PLM_RX_LANE_SPAN));
+      candidate = lanes_i[lane].hit && lanes_i[lane].good;
+      chained = read_valid_q && stored.valid && (stored.position == position) &&
+          (lanes_i[lane].copy.frame_count == stored.frame_count + 16'd1);
+
+      runs_d[lane].valid = candidate;
+      runs_d[lane].position = position;
+      runs_d[lane].frame_count = lanes_i[lane].copy.frame_count;
+      if (!chained) runs_d[lane].run = PLM_RX_RUN_W'(1);
+      else if (stored.run == PLM_RX_RUN_W'(RunMax)) runs_d[lane].run = stored.run;
+      else runs_d[lane].run = stored.run + 1'b1;
+
+      lock_lanes_d[lane] = candidate && chained && (stored.run >= PLM_RX_RUN_W'(PLM_RX_LOCK_FRAMES - 1));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      runs_q <= '0;
+      lock_lanes_q <= '0;
+    end else if (step_i) begin
+      runs_q <= runs_d;
+      lock_lanes_q <= lock_lanes_d;
+    end
+  end
+
+  // Record nothing while locked, so a new hunt starts from scratch
+  logic [PLM_RX_LANES-1:0] run_valid;
+
+  always_comb begin
+    write_entries = runs_q;
+    for (int lane = 0; lane < PLM_RX_LANES; lane++) begin
+      run_valid[lane] = runs_q[lane].valid;
+      write_entries[lane].valid = runs_q[lane].valid && hunting_i;
+    end
+  end
+
+  assign lock_lanes_o = lock_lanes_q;
+
+  `PLM_ASSERT(LockOnlyOnCandidate, clk_i, rst_ni, (lock_lanes_q & ~run_valid) == '0)
+  `PLM_ASSERT(AddressInRange, clk_i, rst_ni, 32'(read_addr_q) < Depth)
+  `PLM_ASSERT(ReadAfterFill, clk_i, rst_ni, read_valid_q |-> filled_q)
+
+endmodule
