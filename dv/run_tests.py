@@ -2,6 +2,8 @@
 # Test runner
 
 import argparse
+import concurrent.futures
+import os
 import pathlib
 import shlex
 import subprocess
@@ -107,6 +109,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("names", nargs="*", help="run only tests whose name starts with one of these")
     parser.add_argument("--timeout", type=int, default=1500)
+    parser.add_argument("--jobs", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)),
+                        help="list files run side by side")
     parser.add_argument("--no-checks", action="store_true", help="leave out the cmd entries (lint, elab)")
     options = parser.parse_args()
 
@@ -119,31 +123,42 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    # Run the list files side by side, the tests of one list in order
+    groups = {}
+    for test in tests:
+        groups.setdefault(test[3], []).append(test)
+
+    def run_group(group):
+        results = []
+        for kind, name, args, source in group:
+            start = time.time()
+            print(f"running {name} ({source})", flush=True)
+            runner = {"sv": run_sv, "svpy": run_svpy, "py": run_py, "cmd": run_cmd}.get(kind)
+            if runner is None:
+                ok, detail = False, f"unknown test kind {kind}"
+            else:
+                ok, detail = runner(name, args, options.timeout)
+            seconds = time.time() - start
+            if ok:
+                status = "PASS"
+            elif name in known:
+                status = "KNOWN FAIL (" + known[name] + ")"
+            else:
+                status = "FAIL"
+            print(f"  {status} {name} {seconds:.0f} s {detail}", flush=True)
+            results.append(status)
+        return results
+
     passed = failed = expected = 0
-    for kind, name, args, source in tests:
-        start = time.time()
-        print(f"running {name} ({source})", flush=True)
-        if kind == "sv":
-            ok, detail = run_sv(name, args, options.timeout)
-        elif kind == "svpy":
-            ok, detail = run_svpy(name, args, options.timeout)
-        elif kind == "py":
-            ok, detail = run_py(name, args, options.timeout)
-        elif kind == "cmd":
-            ok, detail = run_cmd(name, args, options.timeout)
-        else:
-            ok, detail = False, f"unknown test kind {kind}"
-        seconds = time.time() - start
-        if ok:
-            passed += 1
-            status = "PASS"
-        elif name in known:
-            expected += 1
-            status = "KNOWN FAIL (" + known[name] + ")"
-        else:
-            failed += 1
-            status = "FAIL"
-        print(f"  {status} {name} {seconds:.0f} s {detail}", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        for results in pool.map(run_group, groups.values()):
+            for status in results:
+                if status == "PASS":
+                    passed += 1
+                elif status == "FAIL":
+                    failed += 1
+                else:
+                    expected += 1
 
     if expected:
         print(f"{expected} known failures listed in dv/lists/known_failures.txt")
