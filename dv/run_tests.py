@@ -8,7 +8,9 @@ import pathlib
 import shlex
 import subprocess
 import sys
+import threading
 import time
+import zlib
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "test"
@@ -59,16 +61,38 @@ def run(cmd, log, timeout, cwd=ROOT):
             return 124
 
 
+BUILD_LOCKS = {}
+BUILD_RESULTS = {}
+BUILD_GUARD = threading.Lock()
+
+
+def build_sv(filelist, top, timeout):
+    # Build each file list and top once per run, shared by every test that uses it
+    key = filelist.replace("/", "_").replace(".", "_") + "__" + top
+    with BUILD_GUARD:
+        lock = BUILD_LOCKS.setdefault(key, threading.Lock())
+    with lock:
+        if key not in BUILD_RESULTS:
+            out = BUILD / "_build" / key
+            out.mkdir(parents=True, exist_ok=True)
+            build_cmd = ["verilator", *VERILATOR_FLAGS, "-f", str(ROOT / filelist), "--top-module", top,
+                         "-Mdir", str(out / "obj"), "-o", "sim", "+incdir+" + str(ROOT / "rtl" / "common")]
+            code = run(build_cmd, out / "build.log", timeout)
+            BUILD_RESULTS[key] = (code == 0, out)
+        return BUILD_RESULTS[key]
+
+
 def run_sv(name, args, timeout):
     filelist, top = args[0], args[1]
     plusargs = args[2:]
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
-    build_cmd = ["verilator", *VERILATOR_FLAGS, "-f", str(ROOT / filelist), "--top-module", top,
-                 "-Mdir", str(out / "obj"), "-o", "sim", "+incdir+" + str(ROOT / "rtl" / "common")]
-    if run(build_cmd, out / "build.log", timeout) != 0:
-        return False, "build failed, see " + str((out / "build.log").relative_to(ROOT))
-    sim_cmd = [str(out / "obj" / "sim"), "+verilator+rand+reset+2", "+verilator+seed+7", *plusargs]
+    built, build_dir = build_sv(filelist, top, timeout)
+    if not built:
+        return False, "build failed, see " + str((build_dir / "build.log").relative_to(ROOT))
+    # Start from random initial state, seeded by the test name so reruns match
+    init_seed = zlib.crc32(name.encode()) % 100000 + 1
+    sim_cmd = [str(build_dir / "obj" / "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{init_seed}", *plusargs]
     code = run(sim_cmd, out / "sim.log", timeout, cwd=out)
     text = (out / "sim.log").read_text(errors="replace")
     passed = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
