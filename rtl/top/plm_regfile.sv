@@ -268,6 +268,20 @@ module plm_regfile
     end
   end
 
+  // Keep the read-back of accepted switch targets
+  // The framer's own copy is cleared by the transmit soft reset, which must
+  // not change a register, so the accepted target is held here. The framer
+  // judges the request in the same cycle and flags a refusal combinationally.
+  logic [15:0] switch_at_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      switch_at_q <= '0;
+    end else if (tx_req_o.switch_at_wr && !tx_stat_i.refused) begin
+      switch_at_q <= apb_pwdata_i[15:0];
+    end
+  end
+
   // Store the pass count
   logic [PassesW-1:0] passes_q;
   logic [PassesW-1:0] passes_active_q;
@@ -438,7 +452,7 @@ module plm_regfile
       SelIrqStatus: read_data = DataW'(irq_status_q);
       SelIrqEnable: read_data = DataW'(irq_enable_q);
       SelTxCodeNext: read_data = DataW'(code_next_q);
-      SelTxSwitchAt: read_data = DataW'(tx_stat_i.switch_at);
+      SelTxSwitchAt: read_data = DataW'(switch_at_q);
       SelTxStatus: read_data = tx_status;
       SelTxInject: read_data = tx_inject;
       SelRxPasses: read_data = DataW'(passes_q);
@@ -459,7 +473,7 @@ module plm_regfile
 
   // Mark unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{apb_pprot_i, apb_paddr_i[1:0], tx_stat_i.commit, rx_stat_i.code_disagree,
+  assign unused_inputs = ^{apb_pprot_i, apb_paddr_i[1:0], tx_stat_i.commit, tx_stat_i.switch_at, rx_stat_i.code_disagree,
                            wdata_ctrl.reserved, wdata_cnt_ctrl.reserved, wdata_inject.arm,
                            wdata_inject.reserved};
 

@@ -445,12 +445,12 @@ module tb_plm_regfile;
           "TX_INJECT request content");
     read_expect(AddrInject, (32'd17 << 9) | 32'd300, "TX_INJECT row and col, not armed");
 
-    $display("regfile: TX_SWITCH_AT and TX_INJECT read back from the framer");
+    $display("regfile: TX_SWITCH_AT reads the accepted target, TX_INJECT arm the framer");
     stat = '0;
     stat.switch_at = 16'hBEEF;
     stat.inject_armed = 1'b1;
     set_tx_base(stat);
-    read_expect(AddrSwitchAt, 32'h0000_BEEF, "TX_SWITCH_AT from framer");
+    read_expect(AddrSwitchAt, 32'h0000_1234, "TX_SWITCH_AT keeps the accepted target");
     read_expect(AddrInject, 32'h8000_0000 | (32'd17 << 9) | 32'd300, "TX_INJECT armed");
 
     $display("regfile: out-of-range injection keeps row and col");
@@ -511,6 +511,7 @@ module tb_plm_regfile;
     check(switch_at_pulses == switch_before && inject_pulses == inject_before,
           "no requests forwarded in soft reset");
     read_expect(AddrInject, (32'd479 << 9) | 32'd479, "TX_INJECT unchanged in soft reset");
+    read_expect(AddrSwitchAt, 32'h0000_1234, "TX_SWITCH_AT unchanged in soft reset");
     read_expect(AddrIrqStatus, 32'h1, "TX_REFUSED set in soft reset");
     read_expect(AddrTxStatus, 32'h2, "TX_STATUS shows only refused in soft reset");
     write_ok(AddrIrqStatus, 32'h1);
@@ -522,6 +523,7 @@ module tb_plm_regfile;
     write_ok(AddrCtrl, 32'h0);
     write_ok(AddrSwitchAt, 32'h0000_0040);
     check(switch_at_pulses == switch_before + 1, "TX_SWITCH_AT forwarded after soft reset");
+    read_expect(AddrSwitchAt, 32'h0000_0040, "TX_SWITCH_AT accepted after soft reset");
 
     $display("regfile: TX_STATUS fields");
     for (int trial = 0; trial < 20; trial++) begin
@@ -531,7 +533,7 @@ module tb_plm_regfile;
       set_tx_base(stat);
       read_expect(AddrTxStatus, tx_status_word(stat, 1'b0), $sformatf("TX_STATUS trial %0d", trial
                   ));
-      read_expect(AddrSwitchAt, 32'(stat.switch_at), $sformatf("TX_SWITCH_AT trial %0d", trial));
+      read_expect(AddrSwitchAt, 32'h0000_0040, $sformatf("TX_SWITCH_AT trial %0d", trial));
     end
     set_tx_base('0);
   endtask
