@@ -1,0 +1,79 @@
+// Window memory definitions
+
+package plm_wm_pkg;
+
+  import plm_pkg::*;
+
+  // Block slots and half-rows
+  localparam int unsigned PLM_WM_SLOT_W = $clog2(PLM_BLOCK_SLOTS);
+  localparam int unsigned PLM_WM_HALF_BITS = PLM_N / 2;
+  localparam int unsigned PLM_WM_HALFROWS = 2 * PLM_N;
+  localparam int unsigned PLM_WM_HALFROW_W = $clog2(PLM_WM_HALFROWS);
+
+  // Banks. Odd slots are rotated by half the banks, so a delivery read a few
+  // words behind arrival in a slot of the other parity lands in other banks.
+  localparam int unsigned PLM_WM_BANKS = 32;
+  localparam int unsigned PLM_WM_BANK_W = $clog2(PLM_WM_BANKS);
+  localparam int unsigned PLM_WM_RAM_DEPTH = 256;
+  localparam int unsigned PLM_WM_RAM_WIDTH = 256;
+  localparam int unsigned PLM_WM_ADDR_W = $clog2(PLM_WM_RAM_DEPTH);
+  localparam int unsigned PLM_WM_SLOT_WORDS = PLM_WM_HALFROWS / PLM_WM_BANKS;
+
+  // Flip queues
+  localparam int unsigned PLM_WM_QUEUE_DEPTH = 16;
+  localparam int unsigned PLM_WM_QUEUE_PTR_W = $clog2(PLM_WM_QUEUE_DEPTH);
+  localparam int unsigned PLM_WM_QUEUE_COUNT_W = $clog2(PLM_WM_QUEUE_DEPTH + 1);
+  localparam int unsigned PLM_WM_RMW_OPS = 2;
+  localparam int unsigned PLM_WM_PENDING_MAX = PLM_WM_BANKS * (PLM_WM_QUEUE_DEPTH + PLM_WM_RMW_OPS);
+  localparam int unsigned PLM_WM_PENDING_W = $clog2(PLM_WM_PENDING_MAX + 1);
+
+  // Cycles from a read request to its data on read_data_o
+  localparam int unsigned PLM_WM_READ_LATENCY = 3;
+
+  typedef logic [PLM_WM_SLOT_W-1:0] plm_wm_slot_t;
+  typedef logic [PLM_WM_HALFROW_W-1:0] plm_wm_halfrow_t;
+  typedef logic [PLM_WM_BANK_W-1:0] plm_wm_bank_t;
+  typedef logic [PLM_WM_ADDR_W-1:0] plm_wm_addr_t;
+  typedef logic [PLM_WM_HALF_BITS-1:0] plm_wm_half_t;
+
+  // Queued correction of one half-row
+  typedef struct packed {
+    plm_wm_slot_t slot;
+    plm_wm_addr_t addr;
+    plm_wm_half_t mask;
+  } plm_wm_flip_t;
+
+  // Bank of half-row w in slot s is (w + 16 * (s mod 2)) mod 32
+  function automatic plm_wm_bank_t plm_wm_bank(logic slot_odd, plm_wm_halfrow_t halfrow);
+    plm_wm_halfrow_t shift;
+    shift = PLM_WM_HALFROW_W'(slot_odd) << (PLM_WM_BANK_W - 1);
+    return plm_wm_bank_t'(halfrow + shift);
+  endfunction
+
+  // Address of half-row w in slot s is 30 * s + w / 32
+  function automatic plm_wm_addr_t plm_wm_addr(plm_wm_slot_t slot, plm_wm_halfrow_t halfrow);
+    plm_wm_addr_t base;
+    base = plm_wm_addr_t'(slot) * plm_wm_addr_t'(PLM_WM_SLOT_WORDS);
+    return base + plm_wm_addr_t'(halfrow >> PLM_WM_BANK_W);
+  endfunction
+
+  // Arrival half-row on its way to a bank
+  typedef struct packed {
+    plm_wm_bank_t bank;
+    plm_wm_addr_t addr;
+    plm_wm_half_t data;
+  } plm_wm_write_t;
+
+  // Read request on its way to a bank
+  typedef struct packed {
+    plm_wm_bank_t bank;
+    plm_wm_addr_t addr;
+  } plm_wm_read_t;
+
+  // Flip after merging the lanes of one cycle
+  typedef struct packed {
+    plm_wm_bank_t bank;
+    plm_wm_flip_t flip;
+  } plm_wm_stage_t;
+
+endpackage
