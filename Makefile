@@ -6,7 +6,7 @@ PYTHON    ?= python3
 BUILD     := build
 
 # Units not yet instantiated in the top, linted on their own
-LINT_UNITS := plm_bch_dec plm_rx_framer
+LINT_UNITS := plm_bch_dec
 
 .PHONY: all setup lint elab test ci model clean
 

@@ -1,0 +1,423 @@
+// Receive core loopback testbench
+
+`include "plm_assert.svh"
+
+module tb_plm_rx_core;
+
+  import plm_pkg::*;
+
+  localparam int unsigned HALF_PERIOD = 1110;
+  localparam int unsigned BLOCK_BITS = PLM_N * PLM_N;
+  localparam int unsigned LATENCY_LIMIT = 3375;
+  localparam int unsigned RESET_EDGES = 16;
+  localparam logic [31:0] CTRL_TX_RESET = 32'h1;
+  localparam logic [31:0] CTRL_RX_RESET = 32'h2;
+  localparam logic [31:0] CNT_SNAPSHOT = 32'h1;
+  localparam int unsigned PREV_WORDS_LSB = 28;
+
+  typedef logic [PLM_W-1:0] word_t;
+
+  // Options
+  int unsigned seed = 1;
+  int unsigned code = 0;
+  int unsigned offset = 0;
+  int unsigned gap_percent = 0;
+  int unsigned client_percent = 100;
+  int unsigned blocks = 24;
+  int unsigned reset_block = 0;
+  int unsigned reset_cycles = 100;
+  bit verbose = 1'b0;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint edge_count = 0;
+
+  always #(HALF_PERIOD) clk = ~clk;
+
+  always @(posedge clk) edge_count <= edge_count + 1;
+
+  // Device under test
+  logic apb_psel = 1'b0;
+  logic apb_penable = 1'b0;
+  logic apb_pwrite = 1'b0;
+  logic [PLM_APB_AW-1:0] apb_paddr = '0;
+  logic [31:0] apb_pwdata = '0;
+  logic apb_pready;
+  logic [31:0] apb_prdata;
+  logic apb_pslverr;
+  logic irq;
+  logic tx_client_tvalid = 1'b0;
+  word_t tx_client_tdata = '0;
+  logic tx_client_tready;
+  logic tx_line_valid;
+  word_t tx_line_data;
+  logic rx_line_valid = 1'b0;
+  word_t rx_line_data = '0;
+  logic rx_client_tvalid;
+  word_t rx_client_tdata;
+  logic rx_client_tuser;
+  logic rx_client_tlast;
+
+  plm_fec_top u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .apb_psel_i        (apb_psel),
+      .apb_penable_i     (apb_penable),
+      .apb_pwrite_i      (apb_pwrite),
+      .apb_paddr_i       (apb_paddr),
+      .apb_pwdata_i      (apb_pwdata),
+      .apb_pstrb_i       (4'hF),
+      .apb_pprot_i       (3'h0),
+      .apb_pready_o      (apb_pready),
+      .apb_prdata_o      (apb_prdata),
+      .apb_pslverr_o     (apb_pslverr),
+      .irq_o             (irq),
+      .tx_client_tvalid_i(tx_client_tvalid),
+      .tx_client_tdata_i (tx_client_tdata),
+      .tx_client_tready_o(tx_client_tready),
+      .tx_line_valid_o   (tx_line_valid),
+      .tx_line_data_o    (tx_line_data),
+      .rx_line_valid_i   (rx_line_valid),
+      .rx_line_data_i    (rx_line_data),
+      .rx_client_tvalid_o(rx_client_tvalid),
+      .rx_client_tdata_o (rx_client_tdata),
+      .rx_client_tuser_o (rx_client_tuser),
+      .rx_client_tlast_o (rx_client_tlast)
+  );
+
+  // Seeded random numbers
+  longint unsigned random_state = 64'h1;
+
+  function automatic logic [31:0] random32();
+    random_state ^= random_state >> 12;
+    random_state ^= random_state << 25;
+    random_state ^= random_state >> 27;
+    return 32'((random_state * 64'h2545_F491_4F6C_DD1D) >> 32);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return (random32() % 100) < percent;
+  endfunction
+
+  function automatic word_t random_word();
+    word_t word;
+    for (int part = 0; part < PLM_W / 32; part++) word[32*part+:32] = random32();
+    return word;
+  endfunction
+
+  // Count errors and stop on too many
+  int unsigned errors = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR at edge %0d: %s", edge_count, message);
+    if (errors >= 10) begin
+      $display("TEST FAILED");
+      $finish;
+    end
+  endfunction
+
+  // APB access, the read data is taken at the completing edge
+  logic [31:0] apb_captured;
+
+  always @(posedge clk) if (apb_psel && apb_penable) apb_captured <= apb_prdata;
+
+  task automatic apb_access(input bit write, input logic [PLM_APB_AW-1:0] address,
+                            input logic [31:0] data, output logic [31:0] read_data,
+                            output longint done_edge);
+    @(negedge clk);
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = write;
+    apb_paddr = address;
+    apb_pwdata = data;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    @(posedge clk);
+    done_edge = edge_count;
+    #1;
+    if (!apb_pready) fail("pready low in an access");
+    read_data = apb_captured;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+  endtask
+
+  task automatic write_reg(input logic [PLM_APB_AW-1:0] address, input logic [31:0] data);
+    logic [31:0] unused_data;
+    longint unused_edge;
+    apb_access(1'b1, address, data, unused_data, unused_edge);
+  endtask
+
+  task automatic read_reg(input logic [PLM_APB_AW-1:0] address, output logic [31:0] data);
+    longint unused_edge;
+    apb_access(1'b0, address, 32'h0, data, unused_edge);
+  endtask
+
+  // Client source, started once the transmitter runs in the chosen code
+  bit client_enable = 1'b0;
+  word_t sent[$];
+  int unsigned sent_index[word_t];
+
+  always @(posedge clk) begin
+    if (rst_n && tx_client_tvalid && tx_client_tready) begin
+      sent_index[tx_client_tdata] = sent.size();
+      sent.push_back(tx_client_tdata);
+    end
+    if (!rst_n || !client_enable) begin
+      tx_client_tvalid <= 1'b0;
+    end else if (!tx_client_tvalid || tx_client_tready) begin
+      tx_client_tvalid <= chance(client_percent);
+      tx_client_tdata  <= random_word();
+    end
+  end
+
+  // Record the word count of every transmitted frame from copy 1 of the next frame
+  longint tx_words = 0;
+  int unsigned frame_words[$];
+  longint frame_first[$];
+
+  always @(posedge clk) begin
+    if (rst_n && tx_line_valid) begin
+      if (tx_words % PLM_WORDS == 0 && tx_words != 0) begin
+        frame_words.push_back(int'(tx_line_data[PLM_AW_BITS+PREV_WORDS_LSB+:PLM_SLOT_CNT_W]));
+        if (verbose) begin
+          $display("edge %0d: line word %0d starts a frame, alignment %016h, copy %016h",
+                   edge_count, tx_words, tx_line_data[PLM_AW_BITS-1:0],
+                   tx_line_data[PLM_AW_BITS+:PLM_FF_BITS]);
+        end
+        frame_first.push_back(
+            (frame_first.size() == 0) ? 0 : frame_first[$] + longint'(frame_words[$-1]));
+      end
+      tx_words <= tx_words + 1;
+    end
+  end
+
+  // Loop the line back through a bit-offset gearbox and a gap queue
+  word_t line_queue[$];
+  word_t last_tx = '0;
+  longint rx_words = 0;
+  longint rx_word_edge[$];
+
+  always @(posedge clk) begin
+    if (rst_n && tx_line_valid) begin
+      line_queue.push_back(
+          (offset == 0) ? tx_line_data : (tx_line_data << offset) | (last_tx >> (PLM_W - offset)));
+      last_tx <= tx_line_data;
+    end
+    if (rx_line_valid) begin
+      rx_word_edge.push_back(edge_count);
+      rx_words <= rx_words + 1;
+    end
+    if (line_queue.size() != 0 && !chance(gap_percent)) begin
+      rx_line_valid <= 1'b1;
+      rx_line_data  <= line_queue.pop_front();
+    end else begin
+      rx_line_valid <= 1'b0;
+    end
+  end
+
+  // Line word of the receive stream that carries the last bit of a client word
+  function automatic longint last_bit_word(int unsigned frame, int unsigned slot);
+    int unsigned row_bits;
+    longint position;
+    longint row;
+    longint column;
+    row_bits = (code == 1) ? PLM_INFO_T4 : PLM_INFO_T3;
+    position = PLM_OH_BITS + PLM_W * slot + PLM_W - 1;
+    row = position / row_bits;
+    column = position % row_bits;
+    return (longint'(frame) * BLOCK_BITS + row * PLM_N + column + offset) / PLM_W;
+  endfunction
+
+  // Check the received client stream
+  int unsigned slots;
+  bit synced = 1'b0;
+  int unsigned expect_index = 0;
+  int unsigned frame = 0;
+  int unsigned block_words = 0;
+  bit block_bad = 1'b0;
+  int unsigned good_blocks = 0;
+  int unsigned good_words = 0;
+  int unsigned bad_blocks = 0;
+  int unsigned bad_after_sync = 0;
+  longint latency_min = 64'h7FFF_FFFF_FFFF;
+  longint latency_max = 0;
+  bit in_reset = 1'b0;
+
+  function automatic bit find_frame(int unsigned index, inout int unsigned found);
+    for (int unsigned candidate = 0; candidate < frame_first.size(); candidate++) begin
+      if (frame_first[candidate] == index && frame_words[candidate] != 0) begin
+        found = candidate;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void check_word(word_t data, bit user, bit last);
+    longint latency;
+    int unsigned slot;
+    if (block_words == 0) begin
+      block_bad = user;
+      if (user) begin
+        bad_blocks++;
+        if (synced) bad_after_sync++;
+      end
+    end else if (user != block_bad) begin
+      fail("tuser changes within a block");
+    end
+
+    if (user) begin
+      if (data != '0) fail("flagged word is not zero");
+    end else begin
+      if (!synced) begin
+        if (!sent_index.exists(data)) begin
+          fail("received word was never sent");
+          return;
+        end
+        expect_index = sent_index[data];
+        synced = 1'b1;
+        $display("edge %0d: first good word is client word %0d", edge_count, expect_index);
+      end
+      if (block_words == 0) begin
+        if (!find_frame(expect_index, frame)) begin
+          fail($sformatf("block starting with word %0d does not start a frame", expect_index));
+        end
+      end
+      if (expect_index >= sent.size() || data != sent[expect_index]) begin
+        fail($sformatf("word %0d differs from the sent word", expect_index));
+      end
+
+      slot = expect_index - int'(frame_first[frame]);
+      latency = edge_count - rx_word_edge[last_bit_word(frame, slot)];
+      if (verbose) begin
+        $display("edge %0d: frame %0d slot %0d from line word %0d, latency %0d", edge_count, frame,
+                 slot, last_bit_word(frame, slot), latency);
+      end
+      if (latency < latency_min) latency_min = latency;
+      if (latency > latency_max) latency_max = latency;
+      expect_index++;
+      good_words++;
+    end
+
+    block_words++;
+    if (last) begin
+      if (user && block_words != slots) begin
+        fail($sformatf("flagged block has %0d words, expected %0d", block_words, slots));
+      end
+      if (!user && block_words != frame_words[frame]) begin
+        fail(
+            $sformatf(
+            "block of frame %0d has %0d words, expected %0d", frame, block_words, frame_words[frame]
+            ));
+      end
+      if (!user) good_blocks++;
+      block_words = 0;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && rx_client_tvalid) begin
+      if (in_reset) fail("client word during receive reset");
+      check_word(rx_client_tdata, rx_client_tuser, rx_client_tlast);
+    end
+  end
+
+  // Receive soft reset in mid-traffic
+  task automatic receive_reset();
+    logic [31:0] data;
+    longint done_edge;
+    longint end_edge;
+    $display("edge %0d: receive soft reset", edge_count);
+    write_reg(PLM_REG_CTRL, CTRL_RX_RESET);
+    in_reset = 1'b1;
+    repeat (reset_cycles) @(posedge clk);
+
+    // The reset ends at the edge after the clearing write
+    apb_access(1'b1, PLM_REG_CTRL, 32'h0, data, done_edge);
+    end_edge = done_edge + 1;
+    apb_access(1'b0, PLM_REG_RX_STATUS, 32'h0, data, done_edge);
+    if (done_edge != end_edge + 1) fail("status read did not complete in the first cycle");
+    if (!rx_line_valid) fail("no line word after the reset");
+    if (data != '0) fail($sformatf("RX_STATUS %08h right after the reset", data));
+    in_reset = 1'b0;
+
+    // Words of the old window are gone, so look for the stream again
+    synced = 1'b0;
+    block_words = 0;
+    $display("edge %0d: receive reset ended at edge %0d", edge_count, end_edge);
+  endtask
+
+  initial begin
+    logic [31:0] data;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("code=%d", code));
+    void'($value$plusargs("offset=%d", offset));
+    void'($value$plusargs("gap_percent=%d", gap_percent));
+    void'($value$plusargs("client_percent=%d", client_percent));
+    void'($value$plusargs("blocks=%d", blocks));
+    void'($value$plusargs("reset_block=%d", reset_block));
+    void'($value$plusargs("reset_cycles=%d", reset_cycles));
+    verbose = $test$plusargs("verbose");
+    random_state = 64'h9E37_79B9_7F4A_7C15 * longint'(seed + 1);
+    if ($test$plusargs("random_offset")) offset = 1 + random32() % (PLM_W - 1);
+    slots = (code == 1) ? PLM_SLOTS_T4 : PLM_SLOTS_T3;
+    $display("code T%0d, offset %0d, gaps %0d%%, client rate %0d%%, %0d blocks, seed %0d",
+             (code == 1) ? 4 : 3, offset, gap_percent, client_percent, blocks, seed);
+
+    // Hold the reset long enough that assertions looking back never see the power-up state
+    repeat (RESET_EDGES) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // Start the transmitter in the chosen code
+    write_reg(PLM_REG_CTRL, CTRL_TX_RESET);
+    write_reg(PLM_REG_TX_CODE_NEXT, 32'(code));
+    write_reg(PLM_REG_RX_PASSES, 32'h0);
+    write_reg(PLM_REG_CTRL, 32'h0);
+    client_enable = 1'b1;
+
+    for (int unsigned block = 1; block <= blocks; block++) begin
+      repeat (PLM_WORDS) @(posedge clk);
+      if (block == reset_block) receive_reset();
+      if (block % 4 == 0) begin
+        $display("edge %0d: block %0d, %0d good blocks, %0d flagged blocks, %0d good words",
+                 edge_count, block, good_blocks, bad_blocks, good_words);
+      end
+    end
+
+    // Compare the hardware counters and status
+    read_reg(PLM_REG_RX_STATUS, data);
+    if (data[0] != 1'b1) fail("receiver not locked at the end");
+    if (data[1] != code[0]) fail("RX_STATUS code differs from the sent code");
+    if (data[6:4] != 3'd0) fail("RX_STATUS passes in effect not 0");
+    write_reg(PLM_REG_CNT_CTRL, CNT_SNAPSHOT);
+    read_reg(PLM_REG_CNT_BAD_BLOCKS, data);
+    if (data != bad_blocks)
+      fail($sformatf("RX_CNT_BAD_BLOCKS %0d, testbench saw %0d", data, bad_blocks));
+    read_reg(PLM_REG_CNT_SLIPS, data);
+    if (data != 0) fail("slips counted on a clean line");
+
+    $display("%0d good blocks, %0d flagged blocks (%0d after the first good word), %0d good words",
+             good_blocks, bad_blocks, bad_after_sync, good_words);
+    $display("latency %0d to %0d cycles from the line word with the last payload bit", latency_min,
+             latency_max);
+    if (good_blocks < 3) fail("fewer than 3 good blocks delivered");
+    if (bad_blocks != ((reset_block != 0) ? 2 : 1)) fail("unexpected number of flagged blocks");
+    // Gaps stretch the latency in cycles, so the limits hold on a continuous line only
+    if (gap_percent == 0 && latency_max > LATENCY_LIMIT) fail("latency above 3375 cycles");
+    if (gap_percent == 0 && offset == 0 && latency_min != latency_max) begin
+      fail("latency not constant on a continuous line");
+    end
+
+    // The deframer cannot see the bit offset, so a word whose last bit falls in the second line
+    // word of its aligned word leaves one cycle earlier
+    if (gap_percent == 0 && offset != 0 && latency_max - latency_min > 1) begin
+      fail("latency spread above one cycle at a bit offset");
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,139 @@
+// Receive block period control
+
+`include "plm_assert.svh"
+
+module plm_rx_ctrl
+  import plm_pkg::*;
+  import plm_rx_core_pkg::*;
+(
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  plm_rx_info_t                        info_i,
+    input  logic                                locked_i,
+    input  plm_code_e                           code_i,
+    input  logic                                switch_seen_i,
+    input  logic                                lock_change_i,
+    input  logic                                slip_i,
+    input  logic                                disagree_i,
+    input  logic                                bad_block_i,
+    output logic          [  PLM_RX_SLOT_W-1:0] head_o,
+    output plm_rx_block_t [PLM_BLOCK_SLOTS-1:0] blocks_o,
+    output logic          [  PLM_RX_PAIR_W-1:0] forming_pair_o,
+    output logic          [  PLM_RX_PAIR_W-1:0] departing_pair_o,
+    output plm_rx_pair_t  [ PLM_PAIR_SLOTS-1:0] pairs_o,
+    output plm_rx_stat_t                        stat_o
+);
+
+  typedef logic [PLM_RX_SLOT_W-1:0] slot_t;
+  typedef logic [PLM_RX_PAIR_W-1:0] pair_t;
+
+  localparam pair_t LastPair = pair_t'(PLM_PAIR_SLOTS - 1);
+  localparam pair_t DepartingAge = pair_t'(PLM_WIN_PAIRS + 1);
+
+  logic start;
+  logic loss;
+
+  assign start = info_i.valid;
+  assign loss  = lock_change_i && !locked_i;
+
+  // Advance the block and pair rings at every boundary
+  slot_t head_q;
+  pair_t forming_q;
+  logic [PLM_RX_STAMP_W-1:0] sequence_q;
+  plm_rx_block_t [PLM_BLOCK_SLOTS-1:0] blocks_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      forming_q <= '0;
+      sequence_q <= '0;
+    end else if (start) begin
+      head_q <= head_q + 1'b1;
+      forming_q <= (forming_q == LastPair) ? '0 : forming_q + 1'b1;
+      sequence_q <= sequence_q + 1'b1;
+    end
+  end
+
+  // Record the arriving block and mark the window on loss of lock
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blocks_q <= '0;
+    end else begin
+      for (int slot = 0; slot < PLM_BLOCK_SLOTS; slot++) begin
+        if (loss && blocks_q[slot].valid) blocks_q[slot].marked <= 1'b1;
+      end
+      if (start) begin
+        blocks_q[head_q+1'b1].valid <= 1'b1;
+        blocks_q[head_q+1'b1].marked <= info_i.marked;
+        blocks_q[head_q+1'b1].code <= info_i.code;
+        blocks_q[head_q+1'b1].frame_count <= info_i.frame_count;
+        blocks_q[head_q+1'b1].stamp <= sequence_q;
+      end
+    end
+  end
+
+  assign head_o = head_q;
+  assign blocks_o = blocks_q;
+  assign forming_pair_o = forming_q;
+  assign departing_pair_o = (forming_q >= DepartingAge) ? forming_q - DepartingAge :
+      forming_q + pair_t'(PLM_PAIR_SLOTS) - DepartingAge;
+
+  // Map every pair slot to its two blocks
+  always_comb begin
+    pair_t age;
+    slot_t newer;
+    slot_t older;
+    for (int pair = 0; pair < PLM_PAIR_SLOTS; pair++) begin
+      age = (forming_q >= pair_t'(pair)) ? forming_q - pair_t'(pair) :
+          forming_q + pair_t'(PLM_PAIR_SLOTS) - pair_t'(pair);
+      newer = head_q - slot_t'(age);
+      older = newer - 1'b1;
+      pairs_o[pair].valid = blocks_q[newer].valid;
+      pairs_o[pair].skip = !blocks_q[older].valid || blocks_q[older].marked ||
+          blocks_q[newer].marked;
+      pairs_o[pair].code = blocks_q[newer].code;
+    end
+  end
+
+  // Report status and events to the register file
+  plm_rx_stat_t stat_q;
+  logic switch_seen_q;
+  logic disagree_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      switch_seen_q <= 1'b0;
+      disagree_seen_q <= 1'b0;
+      stat_q <= '0;
+    end else begin
+      switch_seen_q <= switch_seen_i;
+      if (disagree_i) disagree_seen_q <= 1'b1;
+
+      stat_q.locked <= locked_i;
+      stat_q.code <= code_i;
+      stat_q.switch_seen <= switch_seen_i;
+      stat_q.code_disagree <= disagree_seen_q || disagree_i;
+      if (start) stat_q.frame_count <= info_i.frame_count;
+      stat_q.block_start <= start;
+      stat_q.lock_change <= lock_change_i;
+      stat_q.slip <= slip_i;
+      stat_q.switch_event <= switch_seen_i && !switch_seen_q;
+      stat_q.disagree_event <= disagree_i;
+      stat_q.bad_block <= bad_block_i;
+    end
+  end
+
+  assign stat_o = stat_q;
+
+  // The deframer judges the copies itself
+  logic unused_info;
+  assign unused_info = info_i.copies_disagree;
+
+  `PLM_ASSERT(StartWhileLocked, clk_i, rst_ni, start |-> locked_i)
+  `PLM_ASSERT(SlipWhileLocked, clk_i, rst_ni, slip_i |-> locked_i)
+  `PLM_ASSERT(NoStartAtLoss, clk_i, rst_ni, !(start && loss))
+  `PLM_ASSERT(FormingPairInRange, clk_i, rst_ni, forming_q <= LastPair)
+  `PLM_ASSERT_INIT(RingsMatchWindow,
+                   PLM_BLOCK_SLOTS == PLM_WIN_PAIRS + 3 && PLM_PAIR_SLOTS == PLM_WIN_PAIRS + 2)
+
+endmodule
