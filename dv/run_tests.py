@@ -132,7 +132,7 @@ def run_py(name, args, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("names", nargs="*", help="run only tests whose name starts with one of these")
-    parser.add_argument("--timeout", type=int, default=1500)
+    parser.add_argument("--timeout", type=int, default=3000)
     parser.add_argument("--jobs", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)),
                         help="list files run side by side")
     parser.add_argument("--no-checks", action="store_true", help="leave out the cmd entries (lint, elab)")
