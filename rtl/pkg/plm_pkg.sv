@@ -127,6 +127,7 @@ package plm_pkg;
     plm_code_e   code;
     logic        marked;
     logic        copies_disagree;
+    logic [$clog2(PLM_W)-1:0] bit_offset;
   } plm_rx_info_t;
 
   // Completed receive row of the arriving block
