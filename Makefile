@@ -6,7 +6,7 @@ PYTHON    ?= python3
 BUILD     := build
 
 # Units not yet instantiated in the top, linted on their own
-LINT_UNITS := plm_bch_dec
+LINT_UNITS := plm_rx_decode
 
 .PHONY: all setup lint elab test ci model clean
 
