@@ -360,6 +360,22 @@ function of the received blocks and ``RX_PASSES`` alone, and the model in
 ``dv/model`` computes it. The RTL output must equal the model's bit for bit
 while no group is skipped (``RX_CNT_SKIPPED`` stays zero).
 
+Pass timing
+~~~~~~~~~~~
+
+A pass issues eight consecutive codewords of one pair a cycle, 60 cycles a
+pair. The next pair starts once the decoders and the correction router hold
+nothing of the previous one. Crossing updates that still wait in a store bank
+are taken into the read of the codeword they belong to, so they never delay
+the next pair. Issue stops at cycle 406 after the block boundary, which leaves
+the final drain time before a boundary that comes 449 cycles later. Cycles in
+which the decode loop is frozen, because a store bank or the window memory
+cannot take an update or a flip, count against that limit. Groups not issued
+by then are skipped and counted in ``RX_CNT_SKIPPED``, and a pass is never
+extended. The rules were checked in a reduced model (``make model``) before the
+RTL was written. ``model/README.rst`` states what that model covers and what it
+leaves out.
+
 Delivery
 ~~~~~~~~
 

@@ -1,0 +1,160 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan, and a second set of cases was raised later
+against the plan and the requirements. Each row gives the failing case, its
+severity, the change made, and the test or run that covers it. "Not yet
+covered" means that the unit concerned is not built, so the rule stands in
+:doc:`interface` and in the test plan but nothing has exercised it.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Firmware writes ``TX_CODE_NEXT`` and, a few cycles later,
+       ``TX_SWITCH_AT``. The first write's commit was still outstanding, so
+       the second was refused and no switch was armed unless a frame start fell
+       between the writes.
+     - serious
+     - ``TX_CODE_NEXT`` is a staging register, free while no switch is pending.
+       An accepted ``TX_SWITCH_AT`` raises ``pending`` at once and commits with
+       the staged code at the next frame start.
+     - ``tx_switch_phases``, ``tx_switch_t3_t4``, ``tx_switch_t4_t3``
+   * - R2
+     - A decoded T3 entry written to zero loses its exact S7, so stored and
+       recomputed syndromes differ, and an error-free T3 codeword with its
+       nonzero S7 looks failed at departure.
+     - serious
+     - Write-back XORs the syndromes of the corrected positions into all four
+       fields. Zero tests of T3 pairs use S1, S3 and S5 only.
+     - ``bch_dec_sim`` (S7 ignored for T3), ``rx_decode_t3`` (stored
+       syndromes checked against recomputed ones before every boundary)
+   * - R3
+     - Rows 9 and 17 of one block both have an error in column 100, so two
+       groups update one entry in consecutive cycles and the second
+       read-modify-write overwrites the first.
+     - serious
+     - One read-modify-write pipeline per store bank for every writer, with a
+       bypass for an address still in flight.
+     - Decode pipeline model (``make model``), ``rx_decode_directed``
+   * - R4
+     - With a payload of back-to-back alignment words, a fixed two-checks-a-word
+       priority never checks the true frame start at some offsets, so the
+       receiver never locks.
+     - serious
+     - Every hit of a word is CRC-checked. The alignment word keeps hits at
+       least 52 bits apart, so a word has at most ten.
+     - ``rx_framer`` (alignment-word payload at offsets 7, 100 and 300)
+   * - R5
+     - The newest pair does almost all the correcting late in the period, so
+       its flips cannot all reach memory before the block boundary.
+     - serious
+     - Flips may stay queued across the boundary. A per-slot count of
+       outstanding flips shows when a slot is settled, and only the
+       deframer's slots must be.
+     - ``rx_decode_t4``, ``window_mem_mixed`` (reads checked once a slot is settled)
+   * - R6
+     - A 512-bit burst in one row sends about 80 flips to two banks while the
+       queue is full and 20 cycles of groups are in flight.
+     - serious
+     - Flips to a queued address merge into its 240-bit mask. A queue that
+       cannot take an entry freezes the decoder and router through one shared
+       enable.
+     - Decode pipeline model (``make model``), ``rx_decode_directed`` (512-bit
+       burst), ``window_mem_mixed`` (flip bursts into one half-row and one bank)
+   * - R7
+     - A one-bit slip at a word boundary makes a 449- or 451-word block, which
+       either loses half-rows of a delivered block or shifts later blocks by a
+       cycle.
+     - serious
+     - Delivery starts at each slot's arrival stamp plus a constant, and the
+       marked block of the slip absorbs the short or long period.
+     - ``rx_framer`` (slips of one and eight bits). Delivery across a slip not
+       yet covered
+   * - R8
+     - A miscorrection after delivery makes a departing pair nonzero, and the
+       block that already left would be flagged.
+     - minor
+     - A block's flag is fixed when its delivery starts.
+     - Assertion in ``plm_deframer`` (flag and count fixed before the first
+       word). No directed miscorrection test yet
+   * - R9
+     - The count read of row 0 and some delivery lags collide with arrival
+       writes in the single-port banks.
+     - minor
+     - The count is read a few words into the period, and the delivery lag is
+       chosen with collision-free neighbours.
+     - ``rx_core_banks`` (lag of 4 words with up to 3 words of drift),
+       ``NoBankCollision`` assertion in every receive test
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - In T4 at 3.0e-3 about 27 store reads a cycle meet 32 one-read banks.
+       One codeword with errors at positions 480, 512 and 544 needs three
+       entries of bank 0 at once, and write-back meets issue in the same banks
+       after 20 cycles.
+     - serious
+     - Each bank queues its crossing updates. An issue read takes every queued
+       update of its own entry, so the next pair waits only for the decoder
+       and router to empty. The own write-back is a plain write, and a router
+       that cannot hand over its updates freezes the loop. The protocol was
+       model-checked before its RTL was written.
+     - Decode pipeline model (``make model``), ``rx_decode_t4`` (no group
+       skipped at 3.0e-3 with five passes)
+   * - S2
+     - After a relock at a new word phase, deliveries of old marked blocks and
+       arrivals of new ones meet in single-port banks, and a lost write leaves a
+       good block wrong but unflagged.
+     - serious
+     - A marked block is delivered as flagged zero words without reading the
+       window memory.
+     - ``rx_core_t3``, ``rx_core_t4`` (the lock block). Relock at a new phase
+       not yet covered
+   * - S3
+     - In T4 at 3.0e-3, two copies fail their CRC and the third passes with
+       four bit errors, one of them in the code bit. It names T3 and would
+       override the schedule, so parity is delivered as payload with a good
+       flag.
+     - serious
+     - Copies override the schedule only when two CRC-valid ones agree. A block
+       whose own decoded copies name another code is flagged at delivery. The
+       CRC generator 0x3D65 has distance 6 over the copy.
+     - ``rx_framer`` (override rule and a copy that passes its CRC by
+       accident). Delivery-side code check not yet exercised by a test
+   * - S4
+     - A steady 200 Gb/s client in T4 empties a 64-word FIFO within a frame. A
+       frame that starts empty becomes all fill, and the client is held off
+       for about 376 cycles.
+     - serious
+     - The intake FIFO holds 512 words, a whole frame of fill at the full
+       client rate.
+     - ``tx_steady_200g``
+   * - S5
+     - Lock is lost, or all copies of the next frame are destroyed, so the
+       count of a block cannot be read, and the number of words delivered for
+       it was undefined.
+     - serious
+     - A block without a trustworthy count is delivered with all its slots
+       (421 in T3, 412 in T4), every word flagged.
+     - ``model_window`` (reference model). Not yet exercised on the RTL
