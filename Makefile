@@ -6,7 +6,7 @@ PYTHON    ?= python3
 BUILD     := build
 
 # Units not yet instantiated in the top, linted on their own
-LINT_UNITS := plm_rx_decode
+LINT_UNITS :=
 
 .PHONY: all setup lint elab test ci model clean
 

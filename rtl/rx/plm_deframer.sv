@@ -13,8 +13,9 @@ module plm_deframer
     input  logic          [   PLM_WORD_IDX_W-1:0]                       index_i,
     input  logic          [    PLM_RX_SLOT_W-1:0]                       head_i,
     input  plm_rx_block_t [  PLM_BLOCK_SLOTS-1:0]                       blocks_i,
-    input  logic          [    PLM_RX_PAIR_W-1:0]                       departing_pair_i,
-    input  logic          [   PLM_PAIR_SLOTS-1:0]                       pair_nonzero_i,
+    input  logic                                                        summary_valid_i,
+    input  logic                                                        older_nonzero_i,
+    input  logic                                                        newer_nonzero_i,
     input  logic          [  PLM_BLOCK_SLOTS-1:0]                       settled_i,
     output logic          [PLM_RX_READ_LANES-1:0]                       read_valid_o,
     output logic          [PLM_RX_READ_LANES-1:0][   PLM_WM_SLOT_W-1:0] read_slot_o,
@@ -45,6 +46,8 @@ module plm_deframer
   typedef logic [ColumnW-1:0] column_t;
   typedef logic [PLM_SLOT_CNT_W-1:0] count_t;
   typedef logic [PLM_RX_SLOT_W-1:0] slot_t;
+  typedef logic [$clog2(PLM_W)-1:0] offset_t;
+  typedef logic [$clog2(PLM_W)+1:0] distance_t;
 
   // Place of a bit as row and column of the block
   typedef struct packed {
@@ -59,7 +62,9 @@ module plm_deframer
     plm_code_e                 code;
     slot_t                     slot;
     logic [PLM_RX_STAMP_W-1:0] stamp;
-    logic                      older_nonzero;
+    offset_t                   bit_offset;
+    logic                      summary_seen;
+    logic                      nonzero;
     logic                      count_trusted;
     count_t                    count;
     logic                      code_differs;
@@ -83,6 +88,7 @@ module plm_deframer
 
   // Emission handed to the packer and on to the output stage
   typedef struct packed {
+    logic   late;
     logic   entry;
     count_t word;
   } meta_t;
@@ -183,7 +189,6 @@ module plm_deframer
   logic [FinishDelay-1:0] finish_entry_q;
   logic finish;
   logic finish_entry;
-  logic newer_nonzero;
   logic [PLM_RX_STAMP_W-1:0] stamp_age;
 
   assign count_step = step_i && (index_i == word_t'(PLM_RX_COUNT_WORD));
@@ -192,7 +197,6 @@ module plm_deframer
   assign count_slot = deliver_slot + 1'b1;
   assign finish = finish_q[FinishDelay-1];
   assign finish_entry = finish_entry_q[FinishDelay-1];
-  assign newer_nonzero = pair_nonzero_i[departing_pair_i];
   assign stamp_age = blocks_i[head_i].stamp - blocks_i[deliver_slot].stamp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -209,10 +213,15 @@ module plm_deframer
     if (!rst_ni) begin
       verdict_q <= '0;
     end else begin
-      // Take the older pair before its slot starts forming again
       if (block_start) begin
-        verdict_q[period].older_nonzero <= pair_nonzero_i[departing_pair_i];
+        verdict_q[period].summary_seen <= 1'b0;
         verdict_q[period].done <= 1'b0;
+      end
+
+      // Take both pairs as they stood after the last pass
+      if (summary_valid_i) begin
+        verdict_q[period].summary_seen <= 1'b1;
+        verdict_q[period].nonzero <= older_nonzero_i || newer_nonzero_i;
       end
 
       if (count_step) begin
@@ -221,6 +230,7 @@ module plm_deframer
         verdict_q[period].code <= blocks_i[deliver_slot].code;
         verdict_q[period].slot <= deliver_slot;
         verdict_q[period].stamp <= blocks_i[deliver_slot].stamp;
+        verdict_q[period].bit_offset <= blocks_i[deliver_slot].bit_offset;
         verdict_q[period].count_trusted <= 1'b0;
         verdict_q[period].code_differs <= 1'b0;
       end
@@ -241,7 +251,7 @@ module plm_deframer
           verdict_q[finish_entry].words <= slot_count(verdict_q[finish_entry].code);
         end else begin
           verdict_q[finish_entry].bad <= !verdict_q[finish_entry].count_trusted ||
-              verdict_q[finish_entry].older_nonzero || newer_nonzero ||
+              verdict_q[finish_entry].nonzero ||
               verdict_q[finish_entry].code_differs;
           verdict_q[finish_entry].words <= verdict_q[finish_entry].count_trusted ?
               verdict_q[finish_entry].count : slot_count(
@@ -260,6 +270,7 @@ module plm_deframer
   plm_code_e context_code_q;
   slot_t context_slot_q;
   logic context_entry_q;
+  offset_t context_offset_q;
   place_t stream_q;
   logic switch_context;
   logic behind;
@@ -296,6 +307,7 @@ module plm_deframer
       context_code_q <= PLM_CODE_T3;
       context_slot_q <= '0;
       context_entry_q <= 1'b0;
+      context_offset_q <= '0;
       stream_q <= FirstStreamPlace;
     end else if (step_i && (synced_q || switch_context)) begin
       synced_q <= 1'b1;
@@ -307,6 +319,7 @@ module plm_deframer
         context_code_q <= incoming.code;
         context_slot_q <= incoming.slot;
         context_entry_q <= period;
+        context_offset_q <= incoming.bit_offset;
       end else begin
         replay_q <= replay_q + (twice ? word_t'(2) : word_t'(1));
       end
@@ -426,6 +439,21 @@ module plm_deframer
          ((word_last_q.row == stream_q.row) && (word_last_q.column <= stream_q.column)));
   assign word_depth = 2'(stream_q.row - word_first_q.row);
 
+  // Find words whose last bit came in the second line word of the aligned word
+  // Such a word is due one line word later than the others, so it is held one
+  // more cycle to keep the latency equal for every bit offset.
+  distance_t last_distance;
+  logic word_late;
+
+  always_comb begin
+    last_distance = distance_t'(stream_q.column) - distance_t'(word_last_q.column);
+    if (stream_q.row != word_last_q.row) last_distance = last_distance + distance_t'(PLM_N);
+    if (stream_q.row == word_last_q.row + row_t'(2))
+      last_distance = last_distance + distance_t'(PLM_N);
+  end
+
+  assign word_late = context_read_q && (last_distance < distance_t'(context_offset_q));
+
   always_comb begin
     emit = '0;
     emit.valid = word_due;
@@ -434,6 +462,7 @@ module plm_deframer
     emit.code = context_code_q;
     emit.zero = !context_read_q;
     emit.meta.entry = context_entry_q;
+    emit.meta.late = word_late;
     emit.meta.word = word_q;
   end
 
@@ -500,6 +529,7 @@ module plm_deframer
   logic out_user_q;
   logic out_last_q;
   logic bad_block_q;
+  logic out_late_q;
 
   assign outgoing = verdict_q[packed_meta.entry];
 
@@ -508,8 +538,10 @@ module plm_deframer
       out_valid_q <= 1'b0;
       out_user_q  <= 1'b0;
       out_last_q  <= 1'b0;
+      out_late_q  <= 1'b0;
       bad_block_q <= 1'b0;
     end else begin
+      out_late_q <= packed_meta.late;
       out_valid_q <= packed_valid && (packed_meta.word < outgoing.words);
       out_user_q <= packed_valid && outgoing.bad;
       out_last_q <= packed_valid && (packed_meta.word == outgoing.words - 1'b1) &&
@@ -525,14 +557,43 @@ module plm_deframer
   logic unused_fields;
   assign unused_fields = ^{check_tag_q.push, incoming, outgoing, returned_row[PLM_N-1:PLM_OH_BITS]};
 
-  assign client_tvalid_o = out_valid_q;
-  assign client_tdata_o = out_data_q;
-  assign client_tuser_o = out_user_q && out_valid_q;
-  assign client_tlast_o = out_last_q && out_valid_q;
+  // Hold the late words one cycle
+  logic late_valid_q;
+  logic late_user_q;
+  logic late_last_q;
+  logic [PLM_W-1:0] late_data_q;
+  logic early_valid;
+
+  assign early_valid = out_valid_q && !out_late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_valid_q <= 1'b0;
+      late_user_q  <= 1'b0;
+      late_last_q  <= 1'b0;
+    end else begin
+      late_valid_q <= out_valid_q && out_late_q;
+      late_user_q  <= out_user_q;
+      late_last_q  <= out_last_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_valid_q && out_late_q) late_data_q <= out_data_q;
+  end
+
+  assign client_tvalid_o = early_valid || late_valid_q;
+  assign client_tdata_o = late_valid_q ? late_data_q : out_data_q;
+  assign client_tuser_o = late_valid_q ? late_user_q : out_user_q && early_valid;
+  assign client_tlast_o = late_valid_q ? late_last_q : out_last_q && early_valid;
   assign bad_block_o = bad_block_q;
 
   // Delivery rules
   `PLM_ASSERT(VerdictBeforeFirstWord, clk_i, rst_ni, packed_valid |-> outgoing.done)
+  `PLM_ASSERT(SummaryBeforeFlag, clk_i, rst_ni,
+              finish && verdict_q[finish_entry].valid |-> verdict_q[finish_entry].summary_seen)
+  `PLM_ASSERT(SummaryOncePerBlock, clk_i, rst_ni,
+              summary_valid_i |-> !verdict_q[period].summary_seen)
   `PLM_ASSERT(
       WholeBlockScheduled, clk_i, rst_ni,
       switch_context && synced_q && context_valid_q |-> (word_q + count_t'(word_due)) == slot_count(
@@ -549,6 +610,9 @@ module plm_deframer
   `PLM_ASSERT(ReadSettledSlot, clk_i, rst_ni, read_valid_o[0] |-> settled_i[read_slot_o[0]])
   `PLM_ASSERT(ReturnWithTag, clk_i, rst_ni, read_valid_i != '0 |-> tag_valid_q[ReturnDelay-1])
   `PLM_ASSERT(CheckResultInOrder, clk_i, rst_ni, overhead_valid |-> check_tag_q.check != CHECK_NONE)
+  `PLM_ASSERT(LateWordAlone, clk_i, rst_ni, !(late_valid_q && early_valid))
+  `PLM_ASSERT(LastBitWithinWord, clk_i, rst_ni,
+              word_due && context_read_q |-> last_distance < distance_t'(PLM_W))
   `PLM_ASSERT(DepthInRange, clk_i, rst_ni,
               word_due && context_read_q |-> word_depth inside {2'd1, 2'd2, 2'd3})
 

@@ -21,6 +21,10 @@ module plm_rx_core
 );
 
   localparam int unsigned FlipLanes = PLM_NDEC;
+  localparam int unsigned DecodeDelay = 2;
+  localparam int unsigned CorrW = 16;
+  localparam int unsigned FailedW = PLM_SLOT_CNT_W;
+  localparam logic [FailedW-1:0] IncMax = FailedW'({PLM_CNT_INC_W{1'b1}});
 
   // Find the frame and align the words
   plm_rx_word_t word;
@@ -110,27 +114,83 @@ module plm_rx_core
     end
   end
 
-  // Decode hooks
-  // The syndrome store, scheduler, correction router and component decoders
-  // connect here. Until they do, no pair reports a nonzero syndrome, no bit is
-  // flipped and the decode counters stay at zero.
-  logic [PLM_PAIR_SLOTS-1:0] pair_nonzero;
+  // Start the decode pass two cycles after the block start
+  // By then the control has stepped its rings, so the forming slot and the
+  // pair tables are the new ones, and the register file has committed
+  // RX_PASSES at the status block_start, so the pass uses the value that
+  // RX_STATUS shows for this period.
+  logic [DecodeDelay-1:0] boundary_q;
+  logic boundary;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) boundary_q <= '0;
+    else boundary_q <= {boundary_q[DecodeDelay-2:0], info.valid};
+  end
+
+  assign boundary = boundary_q[DecodeDelay-1];
+
+  // Unpack the pair tables
+  logic [PLM_PAIR_SLOTS-1:0] pair_marked;
+  plm_code_e pair_code[PLM_PAIR_SLOTS];
+  logic [PLM_PAIR_SLOTS-1:0][PLM_RX_SLOT_W-1:0] pair_older;
+  logic [PLM_PAIR_SLOTS-1:0][PLM_RX_SLOT_W-1:0] pair_newer;
+
+  always_comb begin
+    for (int pair = 0; pair < PLM_PAIR_SLOTS; pair++) begin
+      pair_marked[pair] = pairs[pair].skip;
+      pair_code[pair]   = pairs[pair].code;
+      pair_older[pair]  = pairs[pair].older;
+      pair_newer[pair]  = pairs[pair].newer;
+    end
+  end
+
+  // Decode the window
   logic [FlipLanes-1:0] flip_valid;
   logic [FlipLanes-1:0][PLM_WM_SLOT_W-1:0] flip_slot;
   logic [FlipLanes-1:0][PLM_WM_HALFROW_W-1:0] flip_halfrow;
   logic [FlipLanes-1:0][PLM_WM_HALF_BITS-1:0] flip_mask;
   logic flip_ready;
   logic [PLM_BLOCK_SLOTS-1:0] settled;
+  logic [PLM_WM_TOTAL_W-1:0] corr_ones;
+  logic [PLM_WM_TOTAL_W-1:0] corr_zeros;
+  logic summary_valid;
+  logic departing_nonzero;
+  logic [PLM_SLOT_CNT_W-1:0] departing_failed;
+  logic cleared_nonzero;
+  logic [PLM_CNT_INC_W-1:0] skipped_inc;
+  logic pass_busy;
+  logic freeze;
 
-  assign pair_nonzero = '0;
-  assign flip_valid = '0;
-  assign flip_slot = '0;
-  assign flip_halfrow = '0;
-  assign flip_mask = '0;
+  plm_rx_decode #(
+      .FLIP_LANES(FlipLanes)
+  ) u_decode (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .boundary_i         (boundary),
+      .forming_pair_i     (forming_pair),
+      .pair_marked_i      (pair_marked),
+      .pair_code_i        (pair_code),
+      .pair_older_block_i (pair_older),
+      .pair_newer_block_i (pair_newer),
+      .passes_i           (passes_i),
+      .arrive_upd_i       (syn_updates),
+      .flip_valid_o       (flip_valid),
+      .flip_slot_o        (flip_slot),
+      .flip_halfrow_o     (flip_halfrow),
+      .flip_mask_o        (flip_mask),
+      .flip_ready_i       (flip_ready),
+      .departing_valid_o  (summary_valid),
+      .departing_nonzero_o(departing_nonzero),
+      .departing_failed_o (departing_failed),
+      .cleared_nonzero_o  (cleared_nonzero),
+      .skipped_inc_o      (skipped_inc),
+      .pass_busy_o        (pass_busy),
+      .freeze_o           (freeze)
+  );
 
+  // The store follows the forming slot from the updates themselves
   logic unused_decode;
-  assign unused_decode = ^{passes_i, pairs, departing_pair, update_pair, flip_ready,
-                           syn_updates[0], syn_updates[1]};
+  assign unused_decode = ^{departing_pair, update_pair, pass_busy, freeze};
 
   // Hold the window
   logic [PLM_RX_READ_LANES-1:0] read_request;
@@ -157,44 +217,98 @@ module plm_rx_core
       .flip_halfrow_i(flip_halfrow),
       .flip_mask_i   (flip_mask),
       .flip_ready_o  (flip_ready),
-      .settled_o     (settled)
+      .settled_o     (settled),
+      .corr_ones_o   (corr_ones),
+      .corr_zeros_o  (corr_zeros)
   );
 
   // Deliver the client words
   plm_deframer u_deframer (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .step_i          (word.valid),
-      .index_i         (word.index),
-      .head_i          (head),
-      .blocks_i        (blocks),
-      .departing_pair_i(departing_pair),
-      .pair_nonzero_i  (pair_nonzero),
-      .settled_i       (settled),
-      .read_valid_o    (read_request),
-      .read_slot_o     (read_slot),
-      .read_halfrow_o  (read_halfrow),
-      .read_valid_i    (read_valid),
-      .read_data_i     (read_data),
-      .client_tvalid_o (client_tvalid_o),
-      .client_tdata_o  (client_tdata_o),
-      .client_tuser_o  (client_tuser_o),
-      .client_tlast_o  (client_tlast_o),
-      .bad_block_o     (bad_block)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .step_i         (word.valid),
+      .index_i        (word.index),
+      .head_i         (head),
+      .blocks_i       (blocks),
+      .summary_valid_i(summary_valid),
+      .older_nonzero_i(cleared_nonzero),
+      .newer_nonzero_i(departing_nonzero),
+      .settled_i      (settled),
+      .read_valid_o   (read_request),
+      .read_slot_o    (read_slot),
+      .read_halfrow_o (read_halfrow),
+      .read_valid_i   (read_valid),
+      .read_data_i    (read_data),
+      .client_tvalid_o(client_tvalid_o),
+      .client_tdata_o (client_tdata_o),
+      .client_tuser_o (client_tuser_o),
+      .client_tlast_o (client_tlast_o),
+      .bad_block_o    (bad_block)
   );
+
+  // Spread the failed codewords of a pair over two cycles
+  // A pair can report up to 480, the counter takes at most 255 a cycle, and
+  // the next report is a block period away.
+  logic [FailedW-1:0] failed_left_q;
+  logic [FailedW-1:0] failed_step;
+
+  assign failed_step = (failed_left_q > IncMax) ? IncMax : failed_left_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) failed_left_q <= '0;
+    else if (summary_valid) failed_left_q <= departing_failed;
+    else failed_left_q <= failed_left_q - failed_step;
+  end
+
+  // Hand the corrected bits to the counters at up to 255 a cycle
+  // The decoders correct at most 32 bits a cycle, so the backlog drains
+  // between bursts. It saturates rather than wraps if that ever fails.
+  logic [CorrW-1:0] ones_left_q;
+  logic [CorrW-1:0] zeros_left_q;
+  logic [CorrW-1:0] ones_step;
+  logic [CorrW-1:0] zeros_step;
+  logic [CorrW:0] ones_next;
+  logic [CorrW:0] zeros_next;
+  logic [PLM_CNT_INC_W-1:0] corr_ones_inc;
+  logic [PLM_CNT_INC_W-1:0] corr_zeros_inc;
+
+  assign ones_step = (ones_left_q > CorrW'(IncMax)) ? CorrW'(IncMax) : ones_left_q;
+  assign zeros_step = (zeros_left_q > CorrW'(IncMax)) ? CorrW'(IncMax) : zeros_left_q;
+  assign ones_next = (CorrW + 1)'(ones_left_q - ones_step) + (CorrW + 1)'(corr_ones);
+  assign zeros_next = (CorrW + 1)'(zeros_left_q - zeros_step) + (CorrW + 1)'(corr_zeros);
+  assign corr_ones_inc = PLM_CNT_INC_W'(ones_step);
+  assign corr_zeros_inc = PLM_CNT_INC_W'(zeros_step);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ones_left_q  <= '0;
+      zeros_left_q <= '0;
+    end else begin
+      ones_left_q  <= ones_next[CorrW] ? '1 : ones_next[CorrW-1:0];
+      zeros_left_q <= zeros_next[CorrW] ? '1 : zeros_next[CorrW-1:0];
+    end
+  end
 
   // Report status and count events
   assign stat_o = stat;
 
   always_comb begin
     cnt_inc_o = '0;
+    cnt_inc_o[PLM_CNT_CORR_ONES] = corr_ones_inc;
+    cnt_inc_o[PLM_CNT_CORR_ZEROS] = corr_zeros_inc;
+    cnt_inc_o[PLM_CNT_FAILED_CW] = PLM_CNT_INC_W'(failed_step);
     cnt_inc_o[PLM_CNT_BAD_BLOCKS] = PLM_CNT_INC_W'(stat.bad_block);
     cnt_inc_o[PLM_CNT_SLIPS] = PLM_CNT_INC_W'(stat.slip);
+    cnt_inc_o[PLM_CNT_SKIPPED] = skipped_inc;
   end
 
   // The deframer delays its reads by the same latency to meet arrival in step
   `PLM_ASSERT(RowsTrailWords, clk_i, rst_ni, word.valid |-> ##PLM_RX_ROW_LATENCY rows[0].valid)
   `PLM_ASSERT(NoRowWithoutWord, clk_i, rst_ni, !word.valid |-> ##PLM_RX_ROW_LATENCY !rows[0].valid)
+  `PLM_ASSERT(CorrBacklogNeverSaturates, clk_i, rst_ni, !ones_next[CorrW] && !zeros_next[CorrW])
+  `PLM_ASSERT(FailedDrainedBeforeNext, clk_i, rst_ni, summary_valid |-> failed_left_q <= IncMax)
+  `PLM_ASSERT(BoundaryBeforeRowZero, clk_i, rst_ni,
+              info.valid |-> !row_start ##1 !row_start ##1 !row_start)
   `PLM_ASSERT(RowZeroWithWordZero, clk_i, rst_ni,
               word.valid && word.index == '0 |-> ##PLM_RX_ROW_LATENCY row_start)
 

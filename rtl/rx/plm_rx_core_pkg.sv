@@ -35,13 +35,16 @@ package plm_rx_core_pkg;
     plm_code_e                       code;
     logic [PLM_RX_FRAME_COUNT_W-1:0] frame_count;
     logic [PLM_RX_STAMP_W-1:0]       stamp;
+    logic [$clog2(PLM_W)-1:0]        bit_offset;
   } plm_rx_block_t;
 
   // Pair slot of the ring, pair i joins B(i-1) and B(i) in the code of B(i)
   typedef struct packed {
-    logic      valid;
-    logic      skip;
-    plm_code_e code;
+    logic                     valid;
+    logic                     skip;
+    plm_code_e                code;
+    logic [PLM_RX_SLOT_W-1:0] older;
+    logic [PLM_RX_SLOT_W-1:0] newer;
   } plm_rx_pair_t;
 
 endpackage

@@ -68,6 +68,7 @@ module plm_rx_ctrl
         blocks_q[head_q+1'b1].code <= info_i.code;
         blocks_q[head_q+1'b1].frame_count <= info_i.frame_count;
         blocks_q[head_q+1'b1].stamp <= sequence_q;
+        blocks_q[head_q+1'b1].bit_offset <= info_i.bit_offset;
       end
     end
   end
@@ -92,6 +93,8 @@ module plm_rx_ctrl
       pairs_o[pair].skip = !blocks_q[older].valid || blocks_q[older].marked ||
           blocks_q[newer].marked;
       pairs_o[pair].code = blocks_q[newer].code;
+      pairs_o[pair].older = older;
+      pairs_o[pair].newer = newer;
     end
   end
 

@@ -26,6 +26,7 @@ module plm_rx_decode
     output logic                                     departing_valid_o,
     output logic                                     departing_nonzero_o,
     output logic         [               8:0]        departing_failed_o,
+    output logic                                     cleared_nonzero_o,
     output logic         [ PLM_CNT_INC_W-1:0]        skipped_inc_o,
     output logic                                     pass_busy_o,
     output logic                                     freeze_o
@@ -112,7 +113,8 @@ module plm_rx_decode
       .idle_o             (store_idle),
       .departing_valid_o  (departing_valid_o),
       .departing_nonzero_o(departing_nonzero_o),
-      .departing_failed_o (departing_failed_o)
+      .departing_failed_o (departing_failed_o),
+      .cleared_nonzero_o  (cleared_nonzero_o)
   );
 
   // Carry the group facts beside the read

@@ -386,6 +386,7 @@ module plm_rx_framer
     shift_info_d.code = arriving.code;
     shift_info_d.marked = arriving.marked;
     shift_info_d.copies_disagree = arriving.copies_disagree;
+    shift_info_d.bit_offset = arriving.offset;
   end
 
   always_ff @(posedge clk_i) begin
@@ -431,6 +432,7 @@ module plm_rx_framer
         info_q.code <= shift_info_q.code;
         info_q.marked <= shift_info_q.marked;
         info_q.copies_disagree <= shift_info_q.copies_disagree;
+        info_q.bit_offset <= shift_info_q.bit_offset;
       end
     end
   end

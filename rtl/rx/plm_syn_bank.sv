@@ -20,6 +20,7 @@ module plm_syn_bank
     output logic                                          push_ready_o,
     input  plm_pair_slot_t                                summary_slot_i,
     output logic           [$clog2(PLM_STORE_ROWS+1)-1:0] summary_count_o,
+    output logic                                          clear_nonzero_o,
     output logic                                          idle_o
 );
 
@@ -76,7 +77,10 @@ module plm_syn_bank
   // Grant the read port and the pipeline entry
   assign serve_arrival = arrive_q.valid && !issue_i && !writeback_i.valid;
   assign serve_head = queue_valid_q[0] && !issue_i && !writeback_i.valid && !serve_arrival;
-  assign read_en = issue_i || serve_arrival || serve_head;
+  // Keep the macro idle in reset
+  // A soft reset that is high at power-up never falls, so the flops clear only at
+  // the first edge and would otherwise present random enables and addresses there.
+  assign read_en = rst_ni && (issue_i || serve_arrival || serve_head);
 
   always_comb begin
     if (issue_i) begin
@@ -112,7 +116,7 @@ module plm_syn_bank
       .WIDTH($bits(plm_syn_t))
   ) u_ram (
       .clk_i       (clk_i),
-      .write_en_i  (stage_q.valid),
+      .write_en_i  (rst_ni && stage_q.valid),
       .write_addr_i(key_addr(stage_q.key)),
       .write_data_i(write_new),
       .read_en_i   (read_en),
@@ -307,6 +311,9 @@ module plm_syn_bank
           $bits(summary_count_o)'(written_q[summary_slot_i][row] && nonzero_q[summary_slot_i][row]);
     end
   end
+
+  // Look at the slot to be cleared before it is cleared
+  assign clear_nonzero_o = |(written_q[clear_slot_i] & nonzero_q[clear_slot_i]);
 
   assign idle_o = queue_valid_q == '0 && !(stage_q.valid && !stage_q.arrival);
 

@@ -26,7 +26,8 @@ module plm_syn_store
     output logic idle_o,
     output logic departing_valid_o,
     output logic departing_nonzero_o,
-    output logic [8:0] departing_failed_o
+    output logic [8:0] departing_failed_o,
+    output logic cleared_nonzero_o
 );
 
   localparam int unsigned Banks = PLM_STORE_BANKS;
@@ -110,6 +111,7 @@ module plm_syn_store
   plm_syn_t bank_issue_data[Banks];
   logic [Banks-1:0] bank_idle;
   logic [Banks-1:0][BankCountW-1:0] bank_count;
+  logic [Banks-1:0] bank_clear_nonzero;
 
   assign departing_slot = pair_slot_add(forming_pair_i, RingStep);
 
@@ -129,6 +131,7 @@ module plm_syn_store
         .push_ready_o   (push_ready_o[bank]),
         .summary_slot_i (departing_slot),
         .summary_count_o(bank_count[bank]),
+        .clear_nonzero_o(bank_clear_nonzero[bank]),
         .idle_o         (bank_idle[bank])
     );
   end
@@ -189,6 +192,28 @@ module plm_syn_store
     end
   end
 
+  // Summarise the cleared slot beside it
+  logic [Banks-1:0] clear_nonzero_q;
+  logic [Partials-1:0] clear_partial_q;
+  logic cleared_nonzero_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_nonzero_q   <= '0;
+      clear_partial_q   <= '0;
+      cleared_nonzero_q <= 1'b0;
+    end else begin
+      if (boundary_i) clear_nonzero_q <= bank_clear_nonzero;
+      if (summary_valid_q[0]) begin
+        for (int unsigned part = 0; part < Partials; part++) begin
+          clear_partial_q[part] <= |clear_nonzero_q[part*SumBanks+:SumBanks];
+        end
+      end
+      if (summary_valid_q[1]) cleared_nonzero_q <= |clear_partial_q;
+    end
+  end
+
+  assign cleared_nonzero_o   = cleared_nonzero_q;
   assign departing_valid_o   = summary_valid_q[2];
   assign departing_nonzero_o = total_q != '0;
   assign departing_failed_o  = summary_marked_q[2] ? '0 : total_q;

@@ -23,7 +23,9 @@ module plm_window_mem
     input logic [FLIP_LANES-1:0][PLM_WM_HALFROW_W-1:0] flip_halfrow_i,
     input logic [FLIP_LANES-1:0][PLM_WM_HALF_BITS-1:0] flip_mask_i,
     output logic flip_ready_o,
-    output logic [PLM_BLOCK_SLOTS-1:0] settled_o
+    output logic [PLM_BLOCK_SLOTS-1:0] settled_o,
+    output logic [PLM_WM_TOTAL_W-1:0] corr_ones_o,
+    output logic [PLM_WM_TOTAL_W-1:0] corr_zeros_o
 );
 
   localparam int unsigned Banks = PLM_WM_BANKS;
@@ -190,6 +192,8 @@ module plm_window_mem
   logic [Banks-1:0] flip_write;
   plm_wm_slot_t [Banks-1:0] flip_write_slot;
   plm_wm_addr_t [Banks-1:0] flip_write_addr;
+  logic [Banks-1:0][PLM_WM_COUNT_W-1:0] bank_ones;
+  logic [Banks-1:0][PLM_WM_COUNT_W-1:0] bank_zeros;
 
   always_comb begin
     for (int lane = 0; lane < FLIP_LANES; lane++) stage_flip[lane] = stage_q[lane].flip;
@@ -215,9 +219,57 @@ module plm_window_mem
         .flip_pop_addr_o  (flip_pop_addr[bank]),
         .flip_write_o     (flip_write[bank]),
         .flip_write_slot_o(flip_write_slot[bank]),
-        .flip_write_addr_o(flip_write_addr[bank])
+        .flip_write_addr_o(flip_write_addr[bank]),
+        .corr_ones_o      (bank_ones[bank]),
+        .corr_zeros_o     (bank_zeros[bank])
     );
   end
+
+  // Sum the corrected-bit counts of the banks in two stages
+  localparam int unsigned CountGroups = 4;
+  localparam int unsigned GroupBanks = Banks / CountGroups;
+  localparam int unsigned GroupW = $clog2(GroupBanks * PLM_WM_HALF_BITS + 1);
+
+  logic [CountGroups-1:0][GroupW-1:0] group_ones_d;
+  logic [CountGroups-1:0][GroupW-1:0] group_zeros_d;
+  logic [CountGroups-1:0][GroupW-1:0] group_ones_q;
+  logic [CountGroups-1:0][GroupW-1:0] group_zeros_q;
+  logic [PLM_WM_TOTAL_W-1:0] total_ones;
+  logic [PLM_WM_TOTAL_W-1:0] total_zeros;
+  logic [PLM_WM_TOTAL_W-1:0] total_ones_q;
+  logic [PLM_WM_TOTAL_W-1:0] total_zeros_q;
+
+  always_comb begin
+    total_ones  = '0;
+    total_zeros = '0;
+    for (int group = 0; group < CountGroups; group++) begin
+      group_ones_d[group]  = '0;
+      group_zeros_d[group] = '0;
+      for (int member = 0; member < GroupBanks; member++) begin
+        group_ones_d[group]  = group_ones_d[group] + GroupW'(bank_ones[group*GroupBanks+member]);
+        group_zeros_d[group] = group_zeros_d[group] + GroupW'(bank_zeros[group*GroupBanks+member]);
+      end
+      total_ones  = total_ones + PLM_WM_TOTAL_W'(group_ones_q[group]);
+      total_zeros = total_zeros + PLM_WM_TOTAL_W'(group_zeros_q[group]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_ones_q  <= '0;
+      group_zeros_q <= '0;
+      total_ones_q  <= '0;
+      total_zeros_q <= '0;
+    end else begin
+      group_ones_q  <= group_ones_d;
+      group_zeros_q <= group_zeros_d;
+      total_ones_q  <= total_ones;
+      total_zeros_q <= total_zeros;
+    end
+  end
+
+  assign corr_ones_o  = total_ones_q;
+  assign corr_zeros_o = total_zeros_q;
 
   // Read return
   logic [READ_LANES-1:0] return_valid_q;

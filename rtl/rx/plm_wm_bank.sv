@@ -23,7 +23,9 @@ module plm_wm_bank
     output plm_wm_addr_t                            flip_pop_addr_o,
     output logic                                    flip_write_o,
     output plm_wm_slot_t                            flip_write_slot_o,
-    output plm_wm_addr_t                            flip_write_addr_o
+    output plm_wm_addr_t                            flip_write_addr_o,
+    output logic         [      PLM_WM_COUNT_W-1:0] corr_ones_o,
+    output logic         [      PLM_WM_COUNT_W-1:0] corr_zeros_o
 );
 
   localparam int unsigned Ops = PLM_WM_RMW_OPS;
@@ -122,6 +124,68 @@ module plm_wm_bank
     end
   end
 
+  // Count corrected bits by their value before the flip
+  // The capture cycle already carries the macro read, so only 16-bit slices
+  // are counted there and the slices are summed a cycle later.
+  localparam int unsigned SliceBits = 16;
+  localparam int unsigned Slices = PLM_WM_HALF_BITS / SliceBits;
+  localparam int unsigned SliceW = $clog2(SliceBits + 1);
+
+  plm_wm_half_t old_bits;
+  logic [Slices-1:0][SliceW-1:0] ones_slice_d;
+  logic [Slices-1:0][SliceW-1:0] zeros_slice_d;
+  logic [Slices-1:0][SliceW-1:0] ones_slice_q;
+  logic [Slices-1:0][SliceW-1:0] zeros_slice_q;
+  logic slices_valid_q;
+  logic [PLM_WM_COUNT_W-1:0] ones_sum;
+  logic [PLM_WM_COUNT_W-1:0] zeros_sum;
+  logic [PLM_WM_COUNT_W-1:0] ones_q;
+  logic [PLM_WM_COUNT_W-1:0] zeros_q;
+
+  assign old_bits = ram_read_data[PLM_WM_HALF_BITS-1:0];
+
+  always_comb begin
+    for (int slice = 0; slice < Slices; slice++) begin
+      ones_slice_d[slice]  = '0;
+      zeros_slice_d[slice] = '0;
+      for (int bit_index = 0; bit_index < SliceBits; bit_index++) begin
+        ones_slice_d[slice] = ones_slice_d[slice] + SliceW'(
+            op_bits_q[capture_index_q][slice*SliceBits+bit_index] &&
+            old_bits[slice*SliceBits+bit_index]);
+        zeros_slice_d[slice] = zeros_slice_d[slice] + SliceW'(
+            op_bits_q[capture_index_q][slice*SliceBits+bit_index] &&
+            !old_bits[slice*SliceBits+bit_index]);
+      end
+    end
+    ones_sum  = '0;
+    zeros_sum = '0;
+    for (int slice = 0; slice < Slices; slice++) begin
+      ones_sum  = ones_sum + PLM_WM_COUNT_W'(ones_slice_q[slice]);
+      zeros_sum = zeros_sum + PLM_WM_COUNT_W'(zeros_slice_q[slice]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slices_valid_q <= 1'b0;
+      ones_slice_q <= '0;
+      zeros_slice_q <= '0;
+      ones_q <= '0;
+      zeros_q <= '0;
+    end else begin
+      slices_valid_q <= capture_q;
+      if (capture_q) begin
+        ones_slice_q  <= ones_slice_d;
+        zeros_slice_q <= zeros_slice_d;
+      end
+      ones_q  <= slices_valid_q ? ones_sum : '0;
+      zeros_q <= slices_valid_q ? zeros_sum : '0;
+    end
+  end
+
+  assign corr_ones_o  = ones_q;
+  assign corr_zeros_o = zeros_q;
+
   // Drive the port, arrival first
   always_comb begin
     ram_enable = arrive_write_i || read_i || write_back || pop;
@@ -164,5 +228,6 @@ module plm_wm_bank
   `PLM_ASSERT(WriteAfterCapture, clk_i, rst_ni, write_back |-> op_full_q[op_head_q])
   `PLM_ASSERT(OpsDistinct, clk_i, rst_ni, &op_valid_q |-> op_addr_q[0] != op_addr_q[Ops-1])
   `PLM_ASSERT_INIT(TwoOps, Ops == 2)
+  `PLM_ASSERT_INIT(SlicesCoverHalfRow, Slices * SliceBits == PLM_WM_HALF_BITS)
 
 endmodule

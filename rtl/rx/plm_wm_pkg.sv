@@ -30,6 +30,10 @@ package plm_wm_pkg;
   // Cycles from a read request to its data on read_data_o
   localparam int unsigned PLM_WM_READ_LATENCY = 3;
 
+  // Corrected bits of one half-row write, and of all banks in one cycle
+  localparam int unsigned PLM_WM_COUNT_W = $clog2(PLM_WM_HALF_BITS + 1);
+  localparam int unsigned PLM_WM_TOTAL_W = $clog2(PLM_WM_BANKS * PLM_WM_HALF_BITS + 1);
+
   typedef logic [PLM_WM_SLOT_W-1:0] plm_wm_slot_t;
   typedef logic [PLM_WM_HALFROW_W-1:0] plm_wm_halfrow_t;
   typedef logic [PLM_WM_BANK_W-1:0] plm_wm_bank_t;

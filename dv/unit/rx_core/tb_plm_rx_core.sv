@@ -26,11 +26,19 @@ module tb_plm_rx_core;
   int unsigned blocks = 24;
   int unsigned reset_block = 0;
   int unsigned reset_cycles = 100;
+  int unsigned passes = 0;
+  int unsigned passes_block = 0;
+  int unsigned passes_next = 0;
+  int unsigned passes_every = 0;
+  int unsigned ber_ppm = 0;
+  int unsigned error_first = 8;
+  int unsigned error_last = 0;
+  int unsigned burst_frame = 0;
   bit verbose = 1'b0;
 
   // Clock and reset
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   longint edge_count = 0;
 
   always #(HALF_PERIOD) clk = ~clk;
@@ -193,7 +201,46 @@ module tb_plm_rx_core;
     end
   end
 
+  // Add channel errors to the transmitted line
+  // Errors go only into frames error_first to error_last, so the lock block
+  // and its neighbour stay clean and every corrupted block is decoded and
+  // delivered before the run ends. The gap to the next error is geometric.
+  longint error_gap = -1;
+  longint errors_to_one = 0;
+  longint errors_to_zero = 0;
+
+  function automatic longint next_error_gap();
+    real uniform;
+    uniform = (real'(random32()) + 1.0) / 4294967297.0;
+    return longint'($floor($ln(uniform) / $ln(1.0 - real'(ber_ppm) * 1.0e-6)));
+  endfunction
+
+  function automatic word_t add_errors(word_t data, longint word_number);
+    longint frame_number;
+    word_t  mask;
+    mask = '0;
+    frame_number = word_number / PLM_WORDS;
+    if (burst_frame != 0 && frame_number == burst_frame && word_number % PLM_WORDS == PLM_WORDS / 2)
+      mask = '1;
+    if (ber_ppm != 0 && frame_number >= error_first && frame_number <= error_last) begin
+      if (error_gap < 0) error_gap = next_error_gap();
+      while (error_gap < PLM_W) begin
+        mask[error_gap] = 1'b1;
+        error_gap += next_error_gap() + 1;
+      end
+      error_gap -= PLM_W;
+    end
+    for (int unsigned bit_index = 0; bit_index < PLM_W; bit_index++) begin
+      if (mask[bit_index]) begin
+        if (data[bit_index]) errors_to_zero++;
+        else errors_to_one++;
+      end
+    end
+    return data ^ mask;
+  endfunction
+
   // Loop the line back through a bit-offset gearbox and a gap queue
+  bit line_stop = 1'b0;
   word_t line_queue[$];
   word_t last_tx = '0;
   longint rx_words = 0;
@@ -201,15 +248,17 @@ module tb_plm_rx_core;
 
   always @(posedge clk) begin
     if (rst_n && tx_line_valid) begin
+      word_t corrupted;
+      corrupted = add_errors(tx_line_data, tx_words);
       line_queue.push_back(
-          (offset == 0) ? tx_line_data : (tx_line_data << offset) | (last_tx >> (PLM_W - offset)));
-      last_tx <= tx_line_data;
+          (offset == 0) ? corrupted : (corrupted << offset) | (last_tx >> (PLM_W - offset)));
+      last_tx <= corrupted;
     end
     if (rx_line_valid) begin
       rx_word_edge.push_back(edge_count);
       rx_words <= rx_words + 1;
     end
-    if (line_queue.size() != 0 && !chance(gap_percent)) begin
+    if (line_queue.size() != 0 && !line_stop && !chance(gap_percent)) begin
       rx_line_valid <= 1'b1;
       rx_line_data  <= line_queue.pop_front();
     end else begin
@@ -324,6 +373,32 @@ module tb_plm_rx_core;
     end
   end
 
+  // Follow the decode passes
+  longint pass_start = 0;
+  longint pass_cycles = 0;
+  longint pass_freeze = 0;
+  longint longest_pass = 0;
+  longint most_freeze = 0;
+  longint skipped_groups = 0;
+  bit pass_was_busy = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_rx_core.u_decode.boundary_i) begin
+        pass_start  = edge_count;
+        pass_freeze = 0;
+      end
+      if (u_dut.u_rx_core.u_decode.pass_busy_o && u_dut.u_rx_core.u_decode.freeze_o) pass_freeze++;
+      if (pass_was_busy && !u_dut.u_rx_core.u_decode.pass_busy_o) begin
+        pass_cycles = edge_count - pass_start;
+        if (pass_cycles > longest_pass) longest_pass = pass_cycles;
+        if (pass_freeze > most_freeze) most_freeze = pass_freeze;
+      end
+      pass_was_busy = u_dut.u_rx_core.u_decode.pass_busy_o;
+      skipped_groups += longint'(u_dut.u_rx_core.u_decode.skipped_inc_o);
+    end
+  end
+
   // Receive soft reset in mid-traffic
   task automatic receive_reset();
     logic [31:0] data;
@@ -349,6 +424,9 @@ module tb_plm_rx_core;
     $display("edge %0d: receive reset ended at edge %0d", edge_count, end_edge);
   endtask
 
+  logic [31:0] corr_ones;
+  logic [31:0] corr_zeros;
+
   initial begin
     logic [31:0] data;
     void'($value$plusargs("seed=%d", seed));
@@ -359,12 +437,27 @@ module tb_plm_rx_core;
     void'($value$plusargs("blocks=%d", blocks));
     void'($value$plusargs("reset_block=%d", reset_block));
     void'($value$plusargs("reset_cycles=%d", reset_cycles));
+    void'($value$plusargs("passes=%d", passes));
+    void'($value$plusargs("passes_block=%d", passes_block));
+    void'($value$plusargs("passes_next=%d", passes_next));
+    void'($value$plusargs("passes_every=%d", passes_every));
+    void'($value$plusargs("ber_ppm=%d", ber_ppm));
+    void'($value$plusargs("error_first=%d", error_first));
+    void'($value$plusargs("burst_frame=%d", burst_frame));
+    error_last = (blocks > 12) ? blocks - 12 : 0;
+    void'($value$plusargs("error_last=%d", error_last));
     verbose = $test$plusargs("verbose");
     random_state = 64'h9E37_79B9_7F4A_7C15 * longint'(seed + 1);
     if ($test$plusargs("random_offset")) offset = 1 + random32() % (PLM_W - 1);
     slots = (code == 1) ? PLM_SLOTS_T4 : PLM_SLOTS_T3;
     $display("code T%0d, offset %0d, gaps %0d%%, client rate %0d%%, %0d blocks, seed %0d",
              (code == 1) ? 4 : 3, offset, gap_percent, client_percent, blocks, seed);
+    $display("passes %0d, bit error rate %0d ppm in frames %0d to %0d, burst in frame %0d", passes,
+             ber_ppm, error_first, error_last, burst_frame);
+
+    // Assert the reset with an edge before the first clock, so every flop and RAM
+    // enable is cleared before the macros sample their ports
+    #1 rst_n = 1'b0;
 
     // Hold the reset long enough that assertions looking back never see the power-up state
     repeat (RESET_EDGES) @(posedge clk);
@@ -373,13 +466,23 @@ module tb_plm_rx_core;
     // Start the transmitter in the chosen code
     write_reg(PLM_REG_CTRL, CTRL_TX_RESET);
     write_reg(PLM_REG_TX_CODE_NEXT, 32'(code));
-    write_reg(PLM_REG_RX_PASSES, 32'h0);
+    write_reg(PLM_REG_RX_PASSES, 32'(passes));
     write_reg(PLM_REG_CTRL, 32'h0);
     client_enable = 1'b1;
 
     for (int unsigned block = 1; block <= blocks; block++) begin
       repeat (PLM_WORDS) @(posedge clk);
       if (block == reset_block) receive_reset();
+      // Step RX_PASSES through 0 to 5, or change it once
+      if (passes_every != 0 && block % passes_every == 0) begin
+        passes_block = block;
+        passes_next  = (passes + 1) % (PLM_WIN_PAIRS + 1);
+      end
+      if (block == passes_block) begin
+        $display("edge %0d: RX_PASSES %0d", edge_count, passes_next);
+        write_reg(PLM_REG_RX_PASSES, 32'(passes_next));
+        passes = passes_next;
+      end
       if (block % 4 == 0) begin
         $display("edge %0d: block %0d, %0d good blocks, %0d flagged blocks, %0d good words",
                  edge_count, block, good_blocks, bad_blocks, good_words);
@@ -390,8 +493,33 @@ module tb_plm_rx_core;
     read_reg(PLM_REG_RX_STATUS, data);
     if (data[0] != 1'b1) fail("receiver not locked at the end");
     if (data[1] != code[0]) fail("RX_STATUS code differs from the sent code");
-    if (data[6:4] != 3'd0) fail("RX_STATUS passes in effect not 0");
+    if (data[6:4] != 3'(passes)) fail($sformatf("RX_STATUS passes in effect %0d", data[6:4]));
+
+    // Stop the line and let the last flips land
+    client_enable = 1'b0;
+    line_stop = 1'b1;
+    repeat (2 * PLM_WORDS) @(posedge clk);
     write_reg(PLM_REG_CNT_CTRL, CNT_SNAPSHOT);
+    read_reg(PLM_REG_CNT_CORR_ONES, corr_ones);
+    read_reg(PLM_REG_CNT_CORR_ZEROS, corr_zeros);
+    read_reg(PLM_REG_CNT_FAILED_CW, data);
+    $display(
+        "decode: longest pass %0d cycles, most freeze cycles in a pass %0d, %0d skipped groups",
+        longest_pass, most_freeze, skipped_groups);
+    $display(
+        "channel: %0d errors to one, %0d to zero; RX_CNT_CORR_ONES %0d, RX_CNT_CORR_ZEROS %0d, RX_CNT_FAILED_CW %0d",
+        errors_to_one, errors_to_zero, corr_ones, corr_zeros, data);
+    if (data != 0) fail("failed codewords counted");
+    read_reg(PLM_REG_CNT_SKIPPED, data);
+    if (data != skipped_groups)
+      fail($sformatf("RX_CNT_SKIPPED %0d, decoder reported %0d", data, skipped_groups));
+    if (skipped_groups != 0) fail("groups skipped");
+    // A bit that is flipped back later counts once in each counter, so only the
+    // difference and the lower bounds are exact
+    if (longint'(corr_ones) < errors_to_one || longint'(corr_zeros) < errors_to_zero ||
+        longint'(corr_ones) - longint'(corr_zeros) != errors_to_one - errors_to_zero) begin
+      fail("corrected-bit counters do not match the channel errors");
+    end
     read_reg(PLM_REG_CNT_BAD_BLOCKS, data);
     if (data != bad_blocks)
       fail($sformatf("RX_CNT_BAD_BLOCKS %0d, testbench saw %0d", data, bad_blocks));
@@ -406,14 +534,8 @@ module tb_plm_rx_core;
     if (bad_blocks != ((reset_block != 0) ? 2 : 1)) fail("unexpected number of flagged blocks");
     // Gaps stretch the latency in cycles, so the limits hold on a continuous line only
     if (gap_percent == 0 && latency_max > LATENCY_LIMIT) fail("latency above 3375 cycles");
-    if (gap_percent == 0 && offset == 0 && latency_min != latency_max) begin
+    if (gap_percent == 0 && latency_min != latency_max) begin
       fail("latency not constant on a continuous line");
-    end
-
-    // The deframer cannot see the bit offset, so a word whose last bit falls in the second line
-    // word of its aligned word leaves one cycle earlier
-    if (gap_percent == 0 && offset != 0 && latency_max - latency_min > 1) begin
-      fail("latency spread above one cycle at a bit offset");
     end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

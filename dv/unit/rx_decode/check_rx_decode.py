@@ -51,7 +51,7 @@ class Trace:
             elif kind == "F":
                 self.flips[int(fields[1])].append((int(fields[2]), int(fields[3]), int(fields[4], 16)))
             elif kind == "D":
-                self.departing[int(fields[1])].append((int(fields[2]), int(fields[3])))
+                self.departing[int(fields[1])].append(tuple(int(value) for value in fields[2:5]))
             elif kind == "S":
                 self.store[int(fields[1])][int(fields[2])] = [int(value, 16) for value in fields[3:]]
             elif kind == "B":
@@ -124,12 +124,20 @@ def main():
             syn = gf.syndromes(frame.codewords(data[departing - 1], data[departing]))
             nonzero = int((~gf.syndrome_zero(syn, codes[departing])).sum())
             want = (int(nonzero != 0), 0 if pair_marked(departing) else nonzero)
-            if reports[0] != want:
+            if reports[0][:2] != want:
                 fail(f"period {period}: departing (nonzero, failed) {reports[0]}, expected {want}")
             if skipped_before == 0 and not pair_marked(departing):
                 model_failed = int(expected["failed"][period])
                 if model_failed != want[1]:
                     fail(f"period {period}: model counts {model_failed} failed codewords, data gives {want[1]}")
+
+        # Summary of the pair whose slot is cleared for the new forming pair
+        cleared = period - 7
+        if len(reports) == 1 and cleared >= 0:
+            syn = gf.syndromes(frame.codewords(data[cleared - 1], data[cleared]))
+            want_cleared = int(bool((~gf.syndrome_zero(syn, codes[cleared])).any()))
+            if len(reports[0]) < 3 or reports[0][2] != want_cleared:
+                fail(f"period {period}: cleared pair {cleared} summary {reports[0][2:]}, expected {want_cleared}")
 
         # Net flips of the pass against the model
         # A miscorrection can be undone later in the same pass, so a bit may flip twice.

@@ -42,6 +42,7 @@ module plm_rx_decode_tb;
   logic departing_valid;
   logic departing_nonzero;
   logic [8:0] departing_failed;
+  logic cleared_nonzero;
   logic [PLM_CNT_INC_W-1:0] skipped_inc;
   logic pass_busy;
   logic freeze;
@@ -67,6 +68,7 @@ module plm_rx_decode_tb;
       .departing_valid_o  (departing_valid),
       .departing_nonzero_o(departing_nonzero),
       .departing_failed_o (departing_failed),
+      .cleared_nonzero_o  (cleared_nonzero),
       .skipped_inc_o      (skipped_inc),
       .pass_busy_o        (pass_busy),
       .freeze_o           (freeze)
@@ -170,7 +172,8 @@ module plm_rx_decode_tb;
         end
       end
       if (departing_valid) begin
-        $fwrite(trace, "D %0d %0d %0d\n", period_now, departing_nonzero, departing_failed);
+        $fwrite(trace, "D %0d %0d %0d %0d\n", period_now, departing_nonzero, departing_failed,
+                cleared_nonzero);
       end
       if (pass_busy) begin
         busy_cycles <= busy_cycles + 1;
