@@ -151,13 +151,15 @@ def line_flow(rng):
     slots = frame.SLOTS[code]
     expected = []
 
-    # The offset leaves the last frame short of whole line words
-    for index in range(13 - DELIVERY_LAG):
-        if index < 3:
+    # Deliver from the lock block, the third good frame, up to the block that departs
+    # while the last partial frame arrives
+    lock = 2
+    for index in range(lock, 13 - DELIVERY_LAG + 1):
+        if index == lock:
             words, bad = [0] * slots, 1
         else:
             # Block 3 keeps the undecoded errors of marked block 2 in its older pair
-            words, bad = payloads[index], int(index == 3)
+            words, bad = payloads[index], int(index == lock + 1)
         expected += [(word, bad, int(position == len(words) - 1)) for position, word in enumerate(words)]
     expect(beats == expected, f"line flow delivers {len(beats)} beats that differ from the {len(expected)} expected")
 

@@ -7,5 +7,6 @@ dv/tb/plm_tb_apb_master.sv
 dv/tb/plm_tb_tx_source.sv
 dv/tb/plm_tb_line_monitor.sv
 dv/tb/plm_tb_rx_driver.sv
+dv/tb/plm_tb_line_channel.sv
 dv/tb/plm_tb_rx_monitor.sv
 dv/tb/tb_top.sv

@@ -59,6 +59,10 @@ module tb_top;
   logic [     PLM_W-1:0] rx_client_tdata;
   logic                  rx_client_tuser;
   logic                  rx_client_tlast;
+  logic                  driver_valid;
+  logic [     PLM_W-1:0] driver_data;
+  logic                  channel_valid;
+  logic [     PLM_W-1:0] channel_data;
 
   plm_tb_clock_reset u_clock (
       .clk_o (clk),
@@ -107,9 +111,22 @@ module tb_top;
   plm_tb_rx_driver u_rx_driver (
       .clk_i       (clk),
       .edge_i      (edge_count),
-      .line_valid_o(rx_line_valid),
-      .line_data_o (rx_line_data)
+      .line_valid_o(driver_valid),
+      .line_data_o (driver_data)
   );
+
+  plm_tb_line_channel u_channel (
+      .clk_i      (clk),
+      .edge_i     (edge_count),
+      .in_valid_i (tx_line_valid),
+      .in_data_i  (tx_line_data),
+      .out_valid_o(channel_valid),
+      .out_data_o (channel_data)
+  );
+
+  // Merge the loopback channel and the word driver
+  assign rx_line_valid = channel_valid || driver_valid;
+  assign rx_line_data  = channel_valid ? channel_data : driver_data;
 
   plm_tb_rx_monitor u_rx_monitor (
       .clk_i   (clk),
@@ -366,6 +383,7 @@ module tb_top;
 
   // Test sequences
   `include "tb_top_tests.svh"
+  `include "tb_top_rx_tests.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "";
@@ -373,6 +391,7 @@ module tb_top;
     random_state = random_seed(seed, 64'h5EED);
     u_apb.configure(seed);
     u_source.configure(seed);
+    u_channel.configure(seed);
     u_trace.open(test_name, seed);
     $display("[0] test %s, seed %0d", test_name, seed);
 
@@ -392,6 +411,15 @@ module tb_top;
       "regs_reset": test_regs_reset();
       "tx_soft_reset": test_soft_reset();
       "tx_hard_reset": test_hard_reset();
+      "rx_t3_clean": test_rx_clean(PLM_CODE_T3);
+      "rx_t4_clean": test_rx_clean(PLM_CODE_T4);
+      "rx_t4_offset": test_rx_offset(PLM_CODE_T4);
+      "rx_t3_ber": test_rx_ber(PLM_CODE_T3, 2.0e-3);
+      "rx_t4_ber": test_rx_ber(PLM_CODE_T4, 3.0e-3);
+      "rx_passes_change": test_rx_passes_change();
+      "rx_align_payload": test_rx_align_payload();
+      "rx_soft_reset": test_rx_soft_reset();
+      "rx_burst": test_rx_burst();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
     end_test();

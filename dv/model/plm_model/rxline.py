@@ -1,5 +1,7 @@
 # Receive flow from line words to client words
 
+from dataclasses import dataclass, field
+
 import numpy as np
 
 from . import channel, frame
@@ -38,9 +40,21 @@ def _good_frame(stream, offset):
     return copies or None
 
 
+def align_hits(stream, last_offset):
+    """Offsets up to last_offset at which the alignment word matches within the limit."""
+    if last_offset < 0:
+        return np.zeros(0, dtype=np.int64)
+    word = frame.int_to_bits(frame.ALIGN_WORD, frame.AW_BITS).astype(np.int32) * 2 - 1
+    signs = stream[:last_offset + frame.AW_BITS].astype(np.int32) * 2 - 1
+    agree = np.correlate(signs, word, mode="valid")
+    errors = (frame.AW_BITS - agree) // 2
+    return np.nonzero(errors <= AW_MAX_ERRORS)[0]
+
+
 def find_lock(stream):
     """Offset of the first of three good frames with rising counts."""
-    for offset in range(stream.size - LOCK_FRAMES * BLOCK_BITS + 1):
+    for offset in align_hits(stream, stream.size - LOCK_FRAMES * BLOCK_BITS):
+        offset = int(offset)
         first = _good_frame(stream, offset)
         if first is None:
             continue
@@ -86,19 +100,55 @@ class CodeSchedule:
             self.switch_count = (frame_count + fields.countdown) & 0xFFFF
 
 
-def receive_line(words, passes=5):
-    """Expected (data, tuser, tlast) beats for a continuous line of received words."""
-    stream = channel.words_to_stream(words)
+@dataclass
+class RxResult:
+    """Deliveries of one receive run, with block 0 the block at which lock was declared."""
+
+    first_good: int
+    lock_bit: int
+    deliveries: list = field(default_factory=list)
+    codes: dict = field(default_factory=dict)
+    blocks: int = 0
+
+    def beats(self):
+        return [beat for delivery in self.deliveries for beat in delivery.beats()]
+
+    def last_bits(self):
+        """Stream bit that carries the last payload bit of every delivered word."""
+        bits = []
+        for delivery in self.deliveries:
+            info = frame.INFO_STREAM[self.codes[delivery.index]]
+            base = self.lock_bit + delivery.index * BLOCK_BITS
+            for slot in range(len(delivery.words)):
+                bits.append(base + int(info[frame.OH_BITS + frame.W * (slot + 1) - 1]))
+        return bits
+
+
+def receive_stream(stream, passes=5):
+    """Expected deliveries for a continuous received bit stream, or None without lock.
+
+    The window starts with the block at which lock is declared, the third good frame,
+    which is marked. The two frames before it only feed the code schedule.
+    passes is RX_PASSES in effect, a number or a function of the period (0 at lock).
+    """
     start = find_lock(stream)
     if start is None:
-        return [], None
-
+        return None
+    lock_bit = start + (LOCK_FRAMES - 1) * BLOCK_BITS
+    result = RxResult(start, lock_bit)
     decoder = WindowDecoder(passes)
     schedule = CodeSchedule()
-    beats = []
-    index = 0
+
+    # Learn the schedule from the frames before lock
     expected_count = None
-    offset = start
+    for step in range(LOCK_FRAMES - 1):
+        copies = _valid_copies(stream, start + step * BLOCK_BITS)
+        frame_count = copies[0][1].frame_count if copies else expected_count
+        schedule.take(frame_count, copies)
+        expected_count = (frame_count + 1) & 0xFFFF
+
+    index = 0
+    offset = lock_bit
     bad_run = 0
     while offset + BLOCK_BITS <= stream.size:
         copies = _valid_copies(stream, offset)
@@ -111,10 +161,22 @@ def receive_line(words, passes=5):
         frame_count = copies[0][1].frame_count if copies else expected_count
         code = schedule.take(frame_count, copies)
         bits = stream[offset:offset + BLOCK_BITS].reshape(frame.N, frame.N).copy()
-        block = RxBlock(index, bits, code, marked=index < LOCK_FRAMES)
-        for delivery in decoder.push(block):
-            beats.extend(delivery.beats())
+        result.codes[index] = code
+        result.deliveries += decoder.push(RxBlock(index, bits, code, marked=index == 0))
         expected_count = (frame_count + 1) & 0xFFFF
         offset += BLOCK_BITS
         index += 1
-    return beats, start
+
+    # The block in arrival starts its period, so one more block departs
+    result.deliveries += decoder.start_period(index)
+    result.blocks = index
+    result.counters = decoder.counters
+    return result
+
+
+def receive_line(words, passes=5):
+    """Expected (data, tuser, tlast) beats for a continuous line of received words."""
+    result = receive_stream(channel.words_to_stream(words), passes)
+    if result is None:
+        return [], None
+    return result.beats(), result.first_good

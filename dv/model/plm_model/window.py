@@ -87,7 +87,12 @@ class WindowDecoder:
         return self.passes(period) if callable(self.passes) else self.passes
 
     def push(self, block):
-        period = block.index
+        deliveries = self.start_period(block.index)
+        self.blocks[block.index] = block
+        return deliveries
+
+    def start_period(self, period):
+        """Deliver B(period-7) and run the pass of the period, before B(period) is stored."""
         deliveries = []
 
         # Deliver from the state the previous pass left
@@ -105,7 +110,6 @@ class WindowDecoder:
                 continue
             self.decode_pair(older, newer)
 
-        self.blocks[period] = block
         for index in [index for index in self.blocks if index < period - DELIVERY_LAG]:
             del self.blocks[index]
         return deliveries

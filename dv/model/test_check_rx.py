@@ -1,0 +1,147 @@
+#!/usr/bin/env python3
+# Receive checker self-test
+
+import pathlib
+import sys
+import time
+import traceback
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+from plm_model import channel, frame, gf  # noqa: E402
+from plm_model.frame import FrameFields  # noqa: E402
+from plm_model.rxcheck import RxCheck  # noqa: E402
+from plm_model.rxline import receive_stream  # noqa: E402
+from plm_model.trace import TraceError, format_record, hex512, parse_text  # noqa: E402
+
+LATENCY = 3179
+FIRST_WORD_EDGE = 20
+failures = []
+
+
+def expect(condition, text):
+    if not condition:
+        failures.append(text)
+        print(f"  FAIL {text}", flush=True)
+
+
+def line_words(code, frames, ber, seed):
+    rng = np.random.default_rng(seed)
+    encoder = frame.Encoder()
+    previous_words = 0
+    bits = []
+    for index in range(frames):
+        used = int(rng.integers(0, frame.SLOTS[code] + 1))
+        words = [int.from_bytes(rng.bytes(64), "little") for _ in range(used)]
+        fields = FrameFields(frame_count=index, code=code, next_code=code, prev_words=previous_words)
+        bits.append(encoder.encode(fields, words + [None] * (frame.SLOTS[code] - used)).reshape(-1))
+        previous_words = used
+    stream, _ = channel.random_flips(np.concatenate(bits), ber, seed)
+    return channel.stream_to_words(stream)
+
+
+def build_trace(words, passes_writes=(), passes=lambda period: 5):
+    """Trace lines of a continuous line with client words at a constant latency."""
+    stream = channel.words_to_stream(words)
+    result = receive_stream(stream, passes)
+    records = {}
+    edges = [FIRST_WORD_EDGE + index for index in range(len(words))]
+    for edge, word in zip(edges, words):
+        records.setdefault(edge, []).append(format_record("I", edge, hex512(word)))
+    for edge, address, data in passes_writes:
+        records.setdefault(edge, []).insert(0, format_record("W", edge, f"{address:03x}", f"{data:08x}", "0"))
+    end = edges[-1] + 10
+    for (data, tuser, tlast), bit in zip(result.beats(), result.last_bits()):
+        edge = edges[bit // frame.W] + LATENCY
+        if edge <= end:
+            records.setdefault(edge, []).append(format_record("X", edge, hex512(data), str(tuser), str(tlast)))
+    lines = ["M test selftest", "M seed 1", "H 0 0", "H 2 1"]
+    for edge in sorted(records):
+        lines += records[edge]
+    lines.append(format_record("E", end))
+    return lines
+
+
+def judge(lines):
+    """Failures of the checker on a trace, or the parse error as one failure."""
+    try:
+        return RxCheck(parse_text("\n".join(lines) + "\n")).run()
+    except TraceError as error:
+        return [f"trace error: {error}"]
+
+
+def replace_first(lines, kind, change, skip=0):
+    out = list(lines)
+    for index, line in enumerate(out):
+        if line.startswith(kind + " "):
+            if skip == 0:
+                out[index] = change(line)
+                return out
+            skip -= 1
+    raise ValueError(f"no {kind} line")
+
+
+def main():
+    start = time.time()
+
+    print("clean T3 line at five passes", flush=True)
+    words = line_words(gf.CODE_T3, 20, 0.0, 3)
+    lines = build_trace(words)
+    expect(not judge(lines), f"a correct trace fails: {judge(lines)[:1]}")
+
+    print("broken traces must fail", flush=True)
+    expect(judge([line for line in lines if not line.startswith("X ")]), "a trace without X lines passes")
+    expect(judge(lines[:-1]), "a trace without its E line passes")
+    expect(judge(lines[:40] + ["I 12 zz"] + lines[40:]), "an unparsed line passes")
+    expect(judge(lines[:40] + ["Z 12 0"] + lines[40:]), "an unknown record kind passes")
+
+    def flip_data(line):
+        parts = line.split(" ")
+        parts[2] = format(int(parts[2], 16) ^ 1 << 300, "0128x")
+        return " ".join(parts)
+
+    expect(judge(replace_first(lines, "X", flip_data, skip=900)), "a wrong data bit passes")
+    expect(judge(replace_first(lines, "X", lambda line: line[:-3] + "1 " + line[-1], skip=900)),
+           "a wrong tuser passes")
+    expect(judge(replace_first(lines, "X", lambda line: line[:-1] + "1", skip=900)), "a wrong tlast passes")
+
+    # Delay one client word by an edge where the next one leaves room
+    beats = [index for index, line in enumerate(lines) if line.startswith("X ")]
+    late = next(index for index, following in zip(beats[900:], beats[901:])
+                if int(lines[following].split(" ")[1]) > int(lines[index].split(" ")[1]) + 1)
+    parts = lines[late].split(" ")
+    delayed = list(lines)
+    delayed[late] = " ".join([parts[0], str(int(parts[1]) + 1)] + parts[2:])
+    expect(any("latency" in text for text in judge(delayed)), "a late client word passes")
+
+    # Drop the tail of the client stream
+    cut = [line for line in lines if not (line.startswith("X ") and int(line.split(" ")[1]) > 8000)]
+    expect(any("missing" in text for text in judge(cut)), "a missing block passes")
+
+    print("T4 line with errors and an RX_PASSES change", flush=True)
+    words = line_words(gf.CODE_T4, 22, 2.0e-3, 5)
+
+    # The lock block starts at word 900, so period p starts near edge 920 + 450 p
+    write_edge = FIRST_WORD_EDGE + 900 + 450 * 8 + 200
+    lines = build_trace(words, [(write_edge, 0x020, 1)], lambda period: 5 if period <= 8 else 1)
+    expect(not judge(lines), f"a trace with an RX_PASSES change fails: {judge(lines)[:1]}")
+    wrong = build_trace(words, [(write_edge, 0x020, 1)], lambda period: 5 if period <= 6 else 1)
+    expect(judge(wrong), "a change applied two periods early passes")
+
+    print(f"test_check_rx: {len(failures)} failures in {time.time() - start:.1f} s")
+    if failures:
+        print("TEST FAILED")
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except Exception:
+        traceback.print_exc()
+        print("TEST FAILED")
+        sys.exit(1)
