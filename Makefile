@@ -8,7 +8,7 @@ BUILD     := build
 # Units not yet instantiated in the top, linted on their own
 LINT_UNITS :=
 
-.PHONY: all setup lint elab test ci model clean
+.PHONY: all setup lint elab test test-long ci model clean
 
 all: ci
 
@@ -32,6 +32,9 @@ elab:
 
 test:
 	$(PYTHON) dv/run_tests.py --no-checks
+
+test-long:
+	$(PYTHON) dv/run_tests.py --lists dv/lists/long
 
 ci:
 	$(PYTHON) dv/run_tests.py

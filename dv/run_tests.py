@@ -21,10 +21,10 @@ VERILATOR_FLAGS = [
 ]
 
 
-def read_lists(selected):
+def read_lists(selected, folder):
     # Collect test lines from every list file
     tests = []
-    for list_file in sorted((ROOT / "dv" / "lists").glob("*.list")):
+    for list_file in sorted((ROOT / folder).glob("*.list")):
         for line in list_file.read_text().splitlines():
             line = line.split("#", 1)[0].strip()
             if not line:
@@ -135,10 +135,11 @@ def main():
     parser.add_argument("--timeout", type=int, default=3000)
     parser.add_argument("--jobs", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)),
                         help="list files run side by side")
+    parser.add_argument("--lists", default="dv/lists", help="folder of list files, relative to the repository")
     parser.add_argument("--no-checks", action="store_true", help="leave out the cmd entries (lint, elab)")
     options = parser.parse_args()
 
-    tests = read_lists(options.names)
+    tests = read_lists(options.names, options.lists)
     if options.no_checks:
         tests = [test for test in tests if test[0] != "cmd"]
     known = known_failures()

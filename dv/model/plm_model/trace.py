@@ -95,3 +95,39 @@ def hex512(value):
 
 def format_record(kind, edge, *values):
     return " ".join([kind, str(edge), *values])
+
+
+def run_checker(name, checker_class, argv, shown=5):
+    # Judge the trace in one simulation folder and print the verdict
+    import pathlib
+    import time
+    import traceback
+
+    if len(argv) != 2:
+        print(f"usage: {name}.py <directory holding trace.txt>")
+        print("TEST FAILED")
+        return 2
+    path = pathlib.Path(argv[1]) / "trace.txt"
+    start = time.time()
+    print(f"{name}: reading {path}", flush=True)
+    try:
+        failures = checker_class(parse_file(path)).run()
+    except (OSError, TraceError) as error:
+        print(f"{name}: {error}")
+        print("TEST FAILED")
+        return 1
+    except Exception:
+        traceback.print_exc()
+        print("TEST FAILED")
+        return 1
+
+    for text in failures[:shown]:
+        print(text)
+    if len(failures) > shown:
+        print(f"{name}: {len(failures) - shown} more failures")
+    print(f"{name}: {len(failures)} failures in {time.time() - start:.1f} s")
+    if failures:
+        print("TEST FAILED")
+        return 1
+    print("TEST PASSED")
+    return 0
