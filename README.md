@@ -54,7 +54,7 @@ which installs what it needs and then calls the test command below.
 |---|---|
 | `make ci` | The test command: lint, elab and every test, ending with `N passed, N failed` |
 | `make lint` | Verilator `-Wall` and slang on the shipped build, waivers with reasons in `rtl/lint/verilator.vlt` |
-| `make elab` | Yosys reads the whole design and rejects latches, loops, undriven and multiply driven nets |
+| `make elab` | Yosys reads the whole design and, module by module, rejects latches, loops, undriven and multiply driven nets (loops across modules are caught by the lint) |
 | `make test` | Unit and top-level tests, the mutant runs included |
 | `make test-long` | 420-block residual-error runs in both codes, outside CI |
 | `make model` | Murphi model of the decode pipeline, outside CI (needs the `rumur` package) |
@@ -76,7 +76,7 @@ with a seed taken from the test's name.
 | `doc/` | Specification and review record |
 | `model/` | Murphi model of the syndrome store protocol |
 | `sw/include/` | C register header |
-| `syn/` | Elaboration script and the synthesis setup |
+| `syn/` | Elaboration script |
 
 ## Measured results
 
@@ -91,7 +91,8 @@ with a seed taken from the test's name.
 | Client words a frame, saturating client | 421 (t=3), 412 (t=4) | 421, 412 | `tx_t3_saturate`, `tx_t4_saturate` |
 | Steady 200 Gb/s client held off | never | never | `tx_steady_200g` |
 | Relock after a slip | within 4 block periods | not measured | none yet |
-| Timing at 450 MHz | no negative slack | not measured at the top | see `syn/README.rst` |
+| Timing at 450 MHz | no negative slack | not measured | no synthesis result yet |
+| Planted faults caught | 30, at most two waived | 28 of 30 killed, m011 and m030 waived | `make test` (`mutants`) |
 
 ## Known issues
 
@@ -99,10 +100,12 @@ with a seed taken from the test's name.
 |---|---|
 | Receive side of a code switch, slips and loss of lock are not tested at the top level | The receive checker does not model slips, and the switch tests cover the transmit side only |
 | Relock time after a slip is not measured | Needs the slip tests above |
-| No full-size synthesis or timing of the whole block | Units are being synthesized one by one, see `syn/README.rst` |
+| No synthesis or timing result, and no `make synth` target | The unit-by-unit flow setup is not finished |
 | Coverage and formal targets are not in CI | They follow once the switch and slip features are tested end to end |
-| 18 of the 30 mutants are drawn | The share of the units written last (window memory, decode loop, deframer, receive control) is still to be drawn |
 | Mutant m011 is waived | It removes a check that the syndrome check stage repeats. The equivalence is argued in `dv/mutants/waivers.txt`, not proved with eqy |
+| Mutant m030 is waived and survives | No test yet delivers a block whose decoded overhead copies pass their CRC but disagree, or carry a count above the slot count |
+| No directed test of a block without a trustworthy count, or of a block whose own copies name another code | Both rules are built in the deframer and in the reference model, but no test line produces such a block |
+| Relock at a new word phase after loss of lock is not tested | Marked blocks are delivered without memory reads, so no bank collision is expected, but nothing exercises it |
 | Freeze margin at t=4 and 3.0e-3 is 23 cycles in the worst pass seen | Denser bursts than the random channel could skip decoder groups, which are then counted |
 | With long gaps on the receive line, a pass could change row 0 of the next block before its word count is read | No assertion covers it and no test provokes it |
 | Soft resets drive asynchronous reset nets from register bits | Simulation from random register values sees no falling edge on such a net, so the testbench lowers the power-on reset twice and the store RAM enables are gated with `rst_ni` |
