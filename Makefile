@@ -8,7 +8,7 @@ BUILD     := build
 # Units not yet instantiated in the top, linted on their own
 LINT_UNITS :=
 
-.PHONY: all setup lint elab test test-long ci model clean
+.PHONY: all setup lint elab test test-long ci model synth clean
 
 all: ci
 
@@ -38,6 +38,10 @@ test-long:
 
 ci:
 	$(PYTHON) dv/run_tests.py
+
+# Synthesize the units on ASAP7, UNIT=<name> for one
+synth:
+	$(MAKE) --no-print-directory -C syn synth UNIT="$(UNIT)"
 
 model:
 	bash model/run.sh

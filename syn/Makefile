@@ -1,0 +1,68 @@
+# Palmira-FEC synthesis targets
+
+UNITS := plm_regfile plm_bch_dec plm_tx_framer plm_stair_encoder plm_rx_framer plm_syndrome_engine
+UNIT ?=
+SELECTED := $(if $(UNIT),$(UNIT),$(UNITS))
+NUM_CORES ?= 4
+
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+WORK := $(ROOT)/build/syn
+VARIANT := $(or $(FLOW_VARIANT),base)
+SUMMARY := $(WORK)/summary/$(VARIANT)
+FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+       WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES)
+HEADER := unit                 stage     cells   flops macros   area_um2    WNS_WC    WHS_BC
+
+# Run one flow at a time
+.NOTPARALLEL:
+
+.PHONY: synth layout clean check-flow
+
+check-flow:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "synth: no flow Makefile in $(FLOW_HOME)"; exit 1; }
+
+# Synthesize each unit and time it
+synth: check-flow
+	@mkdir -p $(SUMMARY)
+	@status=0; \
+	for unit in $(SELECTED); do \
+	  rm -f $(SUMMARY)/$$unit.synth; \
+	  echo "synth: $$unit synthesis"; \
+	  if ! $(FLOW) UNIT=$$unit synth > $(WORK)/$$unit.$(VARIANT).synth.log 2>&1; then \
+	    echo "synth: $$unit synthesis FAILED, see build/syn/$$unit.$(VARIANT).synth.log"; \
+	    printf "%-20s %-6s FAILED in synthesis\n" $$unit synth > $(SUMMARY)/$$unit.synth; \
+	    status=1; continue; \
+	  fi; \
+	  echo "synth: $$unit timing"; \
+	  if ! PLM_STAGE=synth PLM_SUMMARY=$(SUMMARY)/$$unit.synth $(FLOW) UNIT=$$unit run \
+	      RUN_SCRIPT=$(ROOT)/syn/report_timing.tcl RUN_LOG_NAME_STEM=plm_timing_synth \
+	      >> $(WORK)/$$unit.$(VARIANT).synth.log 2>&1; then \
+	    echo "synth: $$unit timing FAILED, see build/syn/$$unit.$(VARIANT).synth.log"; \
+	    printf "%-20s %-6s FAILED in timing\n" $$unit synth > $(SUMMARY)/$$unit.synth; \
+	    status=1; \
+	  fi; \
+	done; \
+	echo "$(HEADER)"; \
+	for unit in $(SELECTED); do cat $(SUMMARY)/$$unit.synth; done; \
+	exit $$status
+
+# Place and build the clock tree of one unit, then time it
+layout: check-flow
+	@test -n "$(UNIT)" || { echo "layout: name one UNIT"; exit 1; }
+	@mkdir -p $(SUMMARY)
+	@echo "layout: $(UNIT) placement and clock tree"
+	@$(FLOW) UNIT=$(UNIT) cts > $(WORK)/$(UNIT).$(VARIANT).layout.log 2>&1 || \
+	  { echo "layout: $(UNIT) FAILED, see build/syn/$(UNIT).$(VARIANT).layout.log"; exit 1; }
+	@for stage in place cts; do \
+	  echo "layout: $(UNIT) timing after $$stage"; \
+	  PLM_STAGE=$$stage PLM_SUMMARY=$(SUMMARY)/$(UNIT).$$stage $(FLOW) UNIT=$(UNIT) run \
+	    RUN_SCRIPT=$(ROOT)/syn/report_timing.tcl RUN_LOG_NAME_STEM=plm_timing_$$stage \
+	    >> $(WORK)/$(UNIT).$(VARIANT).layout.log 2>&1 || \
+	    { echo "layout: $(UNIT) timing FAILED, see build/syn/$(UNIT).$(VARIANT).layout.log"; exit 1; }; \
+	done
+	@echo "$(HEADER)"
+	@cat $(SUMMARY)/$(UNIT).place $(SUMMARY)/$(UNIT).cts
+
+clean:
+	rm -rf $(WORK)

@@ -1,0 +1,33 @@
+# Palmira-FEC unit constraints
+
+# Define the core clock, 450 MHz in picoseconds
+set clk_period 2220
+set clk_port [get_ports clk_i]
+create_clock -name clk_i -period $clk_period $clk_port
+
+# Reserve margin for clock jitter
+set_clock_uncertainty -setup 40 [get_clocks clk_i]
+
+# Budget the unit boundary
+# A neighbouring unit launches an input from its own flop and may need 30 % of the cycle to
+# deliver it. It also needs 30 % of the cycle for logic behind each output.
+set io_max_delay [expr {0.3 * $clk_period}]
+
+# Use the fastest clock-to-output of a neighbouring flop at the fast corner as the earliest
+# input change
+set input_min_delay 30
+
+# Keep outputs stable for 10 ps after the edge to cover the hold time of the receiving flop.
+# The negative value asks for that much delay on the path to the port.
+set output_min_delay -10
+
+# Apply the port delays
+set data_inputs [delete_from_list [all_inputs] $clk_port]
+set_input_delay -max $io_max_delay -clock clk_i $data_inputs
+set_input_delay -min $input_min_delay -clock clk_i $data_inputs
+set_output_delay -max $io_max_delay -clock clk_i [all_outputs]
+set_output_delay -min $output_min_delay -clock clk_i [all_outputs]
+
+# Drive and load the ports like a neighbouring unit
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 3.9 [all_outputs]

@@ -1,0 +1,116 @@
+# Unit size and timing report
+
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set stage $::env(PLM_STAGE)
+set unit $::env(DESIGN_NAME)
+set stage_files [dict create \
+  synth {1_synth.odb 1_synth.sdc} \
+  place {3_place.odb 3_place.sdc} \
+  cts {4_cts.odb 4_cts.sdc}]
+if {![dict exists $stage_files $stage]} {
+  error "unknown stage $stage, expected one of [dict keys $stage_files]"
+}
+lassign [dict get $stage_files $stage] design_file sdc_file
+load_design $design_file $sdc_file
+
+# Time data pins only before placement
+# The reset net is still unbuffered after synthesis, so recovery and removal checks would only
+# report its slew. They are checked from placement on.
+if {$stage eq "synth"} {
+  sta::set_recovery_removal_checks_enabled 0
+} else {
+  estimate_parasitics -placement
+}
+
+# Count cells, flops and macros
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set cell_count 0
+set flop_count 0
+set macro_count 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set type [$master getType]
+  if {[string match "ENDCAP*" $type] || [string match "CORE_SPACER" $type] ||
+      [string match "CORE_WELLTAP" $type]} {
+    continue
+  }
+  incr cell_count
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  if {$type eq "BLOCK"} {
+    incr macro_count
+  } elseif {[$master isSequential]} {
+    incr flop_count
+  }
+}
+
+# Count the cells a path passes through after its start
+proc logic_levels {path_end} {
+  set levels 0
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if {[get_property $pin is_port]} {
+      continue
+    }
+    if {[get_property $pin direction] eq "output"} {
+      incr levels
+    }
+  }
+  set start [get_property $path_end startpoint]
+  if {![get_property $start is_port]} {
+    incr levels -1
+  }
+  return $levels
+}
+
+proc path_line {path_end} {
+  format "%9.1f  %3d  %s -> %s" [get_property $path_end slack] [logic_levels $path_end] \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]]
+}
+
+# Find the worst setup paths at WC and the worst hold path at BC
+# A new search frees the paths of the previous one, so each result is read out first.
+proc worst_paths {delay corner count} {
+  set path_ends [find_timing_paths -path_delay $delay -corner $corner \
+    -group_path_count $count -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $path_ends] == 0} {
+    error "no constrained $delay paths at $corner"
+  }
+  set lines {}
+  foreach path_end [lrange $path_ends 0 [expr {$count - 1}]] {
+    lappend lines [path_line $path_end]
+  }
+  return [list [get_property [lindex $path_ends 0] slack] $lines]
+}
+
+lassign [worst_paths max WC 3] wns setup_lines
+lassign [worst_paths min BC 1] whs hold_lines
+
+# Write the report
+set report_file $::env(REPORTS_DIR)/plm_timing_$stage.txt
+set out [open $report_file w]
+puts $out "unit $unit, stage $stage"
+puts $out [format "cells %d, flops %d, macros %d, area %.1f um2" \
+  $cell_count $flop_count $macro_count $area]
+puts $out [format "worst setup slack WC %.1f ps, worst hold slack BC %.1f ps" $wns $whs]
+puts $out "\nworst setup paths at WC (slack ps, levels, start -> end)"
+puts $out [join $setup_lines "\n"]
+puts $out "\nworst hold path at BC (slack ps, levels, start -> end)"
+puts $out [join $hold_lines "\n"]
+close $out
+
+report_checks -path_delay max -corner WC -group_path_count 3 -endpoint_path_count 1 \
+  -fields {slew cap fanout} -digits 1 > $::env(REPORTS_DIR)/plm_paths_$stage.txt
+report_checks -path_delay min -corner BC -digits 1 >> $::env(REPORTS_DIR)/plm_paths_$stage.txt
+
+# Write the summary row
+set row [format "%-20s %-6s %8d %7d %6d %10.1f %9.1f %9.1f" $unit $stage $cell_count \
+  $flop_count $macro_count $area $wns $whs]
+set row_file [open $::env(PLM_SUMMARY) w]
+puts $row_file $row
+close $row_file
+
+puts [exec cat $report_file]

@@ -57,6 +57,7 @@ which installs what it needs and then calls the test command below.
 | `make elab` | Yosys reads the whole design and, module by module, rejects latches, loops, undriven and multiply driven nets (loops across modules are caught by the lint) |
 | `make test` | Unit and top-level tests, the mutant runs included |
 | `make test-long` | 420-block residual-error runs in both codes, outside CI |
+| `make synth` | OpenROAD flow synthesis and timing of each unit at full size, outside CI (`UNIT=<name>` for one) |
 | `make model` | Murphi model of the decode pipeline, outside CI (needs the `rumur` package) |
 
 A single test runs with `python3 dv/run_tests.py <name>`. Its logs and trace
@@ -76,7 +77,7 @@ with a seed taken from the test's name.
 | `doc/` | Specification and review record |
 | `model/` | Murphi model of the syndrome store protocol |
 | `sw/include/` | C register header |
-| `syn/` | Elaboration script |
+| `syn/` | Elaboration script, one flow config and SDC for unit-by-unit synthesis |
 
 ## Measured results
 
@@ -91,7 +92,7 @@ with a seed taken from the test's name.
 | Client words a frame, saturating client | 421 (t=3), 412 (t=4) | 421, 412 | `tx_t3_saturate`, `tx_t4_saturate` |
 | Steady 200 Gb/s client held off | never | never | `tx_steady_200g` |
 | Relock after a slip | within 4 block periods | not measured | none yet |
-| Timing at 450 MHz | no negative slack | not measured | no synthesis result yet |
+| Setup slack at the slow corner after synthesis, per unit, 450 MHz | no negative slack | +328 ps (plm_tx_framer) to +1,260 ps (plm_syndrome_engine), no wires | `make synth`, table in `syn/README.rst` |
 | Planted faults caught | 30, at most two waived | 28 of 30 killed, m011 and m030 waived | `make test` (`mutants`) |
 
 ## Known issues
@@ -100,7 +101,7 @@ with a seed taken from the test's name.
 |---|---|
 | Receive side of a code switch, slips and loss of lock are not tested at the top level | The receive checker does not model slips, and the switch tests cover the transmit side only |
 | Relock time after a slip is not measured | Needs the slip tests above |
-| No synthesis or timing result, and no `make synth` target | The unit-by-unit flow setup is not finished |
+| Only six units are synthesized, after synthesis only, without wires or layout | The window memory, decode loop, deframer and the whole top are not yet run; `plm_bch_dec` and `plm_rx_framer` need a raised memory limit (`syn/README.rst`) |
 | Coverage and formal targets are not in CI | They follow once the switch and slip features are tested end to end |
 | Mutant m011 is waived | It removes a check that the syndrome check stage repeats. The equivalence is argued in `dv/mutants/waivers.txt`, not proved with eqy |
 | Mutant m030 is waived and survives | No test yet delivers a block whose decoded overhead copies pass their CRC but disagree, or carry a count above the slot count |
