@@ -311,28 +311,121 @@ Receive
 Acquisition and lock
 ~~~~~~~~~~~~~~~~~~~~
 
-The receiver compares every line word, at all 512 bit offsets, with the
-alignment word and accepts up to 6 mismatches. A hit becomes a candidate when
-at least one of the three copies that follow it passes its CRC. Lock is
-declared after three good frames at the same offset, 450 words apart, whose
-CRC-valid copies carry frame counts rising by one. A good frame is one whose
-alignment word matches with up to 6 mismatches and that has a CRC-valid copy.
-While locked, four bad frames in a row declare loss of lock.
+The receiver works on the bit stream of the valid line words, in arrival
+order. Word ``w`` of that stream is the ``w``-th valid line word, and an
+offset of a frame is its bit position in the stream. An alignment hit is an
+offset at which at most 6 of the 64 bits differ from the alignment word. The
+frame at a hit is good when at least one of its three copies passes its CRC.
 
-While locked, when the alignment word is missing at the expected offset but
-found within 8 bits of it, with a CRC-valid copy carrying the expected frame
-count, a slip is declared. The receiver moves to the new offset at once.
+While the receiver hunts, every hit of every word is checked. Lock is declared
+on the third of three good frames at offsets ``o``, ``o + 230400`` and
+``o + 460800`` whose voted copies carry frame counts rising by one. When two
+such runs complete in one line word, the one at the lower offset wins. The
+third frame is the lock block. The first two frames are neither delivered nor
+used for the code schedule.
+
+The voted copy of a frame is the first copy of the lowest pair of CRC-valid
+copies that are identical in bits 47:0 (copy 1 if it agrees with copy 2 or
+copy 3, otherwise copy 2 if copies 2 and 3 agree). Without such a pair it is
+the first copy that passes its CRC. A frame whose voted copy comes from an
+agreeing pair is *agreed*.
+
+While locked, the receiver looks only at the expected offset ``e``, which is
+230400 bits after the start of the previous block, and decides every frame in
+this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Frame at the expected offset
+     - Result
+   * - Hit at ``e`` and good
+     - Good frame. The block starts at ``e``. Its frame count is the voted
+       copy's ``frame_count``, and the next expected count is that plus one.
+   * - No hit at ``e``, and a hit at ``e + s`` with ``s`` in -8 to -1 or 1 to
+       8 at which some CRC-valid copy carries the expected frame count
+     - Slip, see `Slips`_. The block starts at ``e + s`` with the expected
+       frame count.
+   * - Anything else, while fewer than three bad frames precede it
+     - Bad frame. The block starts at ``e`` with the expected frame count and
+       the scheduled code.
+   * - Anything else, after three bad frames in a row
+     - Loss of lock, see `Loss of lock`_. No block starts.
+
+A hit at ``e`` without a CRC-valid copy is a bad frame even when a slip target
+exists nearby. A good frame or a slip ends a run of bad frames.
+
+Slips
+~~~~~
+
+A slip is a bit dropped or inserted on the line, which moves every later frame
+by up to 8 bits. The receiver moves to the new offset at once, so it stays
+locked. The block at the new offset (the slip block) is marked, and the window
+is flushed: every block that has started and whose delivery has not started is
+marked too. When the slip is declared at the start of block B(k+1), that is
+B(k-6) to B(k). B(k-7) is then being delivered and keeps its flag. The slip
+sets ``IRQ_STATUS.RX_SLIP`` and counts in ``RX_CNT_SLIPS``.
+
+A slip at a word boundary makes the period of B(k) one valid word shorter or
+longer than 450. The marked slip block absorbs the difference, so every
+unmarked block before and after the slip keeps its latency (see `Delivery`_).
+The first unmarked block after the slip starts at most 4 block periods (1,800
+valid line words) after the valid line word that carried the first moved bit.
+
+Loss of lock
+~~~~~~~~~~~~
+
+Loss of lock is declared at the expected offset of the fourth bad frame in a
+row. The three bad frames before it were taken as blocks. At the loss every
+block that has started and whose delivery has not started is marked, the
+receive schedule drops its announced switch, and ``locked`` falls. A block
+whose delivery has started is delivered in full, with its flag and at its
+latency, although no block arrives after it.
+
+The receiver then hunts again, counting only frames that start in a later line
+word than the one holding the expected offset of the fourth bad frame. The
+blocks marked at the loss stay in the window until relock and are delivered,
+one a period, once blocks arrive again. Block numbers B(m) count the blocks the
+receiver takes since its reset, so the lock block after a relock follows the
+last block before the loss, and the rule that B(m-7) is delivered in period
+``m`` holds across the gap.
 
 Code schedule
 ~~~~~~~~~~~~~
 
-The receiver keeps a schedule of the current code, the next code and the frame
-count of the switch frame, learned from ``next_code`` and ``countdown`` of the
-received copies. Every block takes the scheduled code. The copies of one frame
-override the schedule only when two CRC-valid copies agree with each other and
-disagree with it. Then the copies win and ``code_disagree`` is set. A single
-CRC-valid copy that disagrees with the schedule is ignored, because a copy
-with four bit errors can pass the CRC by accident.
+The receiver keeps a schedule of the current code, the next code, a flag for
+an announced switch and the frame count ``S`` of the switch frame. At lock it is
+loaded from the voted copy of the lock block: current code ``code``, next code
+``next_code``, announced when ``countdown`` is not zero, and
+``S = frame_count + countdown``. The lock block takes the copy's code.
+
+Every later block, with frame count ``f``, is judged against the schedule as
+it stood before the block:
+
+* Its scheduled code is the next code when a switch is announced and ``f``
+  equals ``S``, otherwise the current code.
+* Its expected fields are ``code`` = the scheduled code, and, when a switch is
+  announced and ``f`` is not ``S``, ``next_code`` = the next code and
+  ``countdown = (S - f) mod 2^16``. Otherwise they are ``next_code`` = the
+  scheduled code and ``countdown`` = 0.
+* When the frame is good or a slip, agreed, and its voted copy differs from
+  the expected fields in ``code``, ``next_code`` or ``countdown``:
+
+  * if no switch is announced, the copy's ``code`` equals the scheduled code
+    and its ``countdown`` is not zero, the schedule takes the announcement
+    (next code ``next_code``, ``S = f + countdown``) and the block takes the
+    scheduled code. ``switch_seen`` rises and ``IRQ_STATUS.RX_SWITCH_SEEN`` is
+    set.
+  * otherwise the copy overrides the schedule, which is loaded from it as at
+    lock. The block takes the copy's code, and ``code_disagree`` is set.
+
+* In every other case the block takes the scheduled code, the current code
+  becomes the scheduled code, and a switch announced for ``f`` = ``S`` is done.
+
+A single CRC-valid copy that disagrees with the schedule is ignored, because a
+copy with four bit errors can pass the CRC by accident. ``switch_seen`` is high
+while a switch is announced.
 
 Decoding
 ~~~~~~~~
@@ -380,28 +473,43 @@ Delivery
 ~~~~~~~~
 
 Block B(m-7) is delivered during period ``m``, as it stands after the pass of
-period ``m - 1``, which is the last pass of both its pairs. Each client word leaves a fixed
-number of cycles after the line word carrying its last payload bit arrived, so
-on a continuous line the latency is constant to the cycle and at most 3,375
-cycles (7.5 block periods). Fill is never delivered. The number of words
-delivered for a block comes from ``prev_words`` in the decoded overhead of the
-next block, also as it stands after the pass of period ``m - 1``. Of its copies, those with a valid CRC are used when they are identical. A
-count above the slot count of the block's code is not trustworthy.
+period ``m - 1``, which is the last pass of both its pairs. Fill is never
+delivered. The number of words delivered for a block comes from
+``prev_words`` in the decoded overhead of the next block, also as it stands
+after the pass of period ``m - 1``. Of its copies, those with a valid CRC are
+used when they are identical. A count above the slot count of the block's code
+is not trustworthy.
 
 ``tuser`` is set on every word of a block that:
 
-* is marked: it is the block at which lock was declared (the first block that
-  enters the window), it arrived after a slip, or it was in the window when
-  lock was lost;
+* is marked: it is the lock block, a slip block, or it was flushed by a slip or
+  a loss of lock (see `Slips`_ and `Loss of lock`_);
 * has no trustworthy count, because no decoded copy of the next block passes
   its CRC or two that pass disagree;
 * has a nonzero syndrome in either of its two pairs when its delivery starts;
 * whose own decoded copies name a code other than the one it was decoded with.
 
 A block without a trustworthy count is delivered with all its slots (421 in
-T3, 412 in T4). A marked block is delivered with all its slots as zero words,
-without reading the window memory. A block's flag is fixed before its first
-word leaves and never changes.
+T3, 412 in T4). A marked block is delivered with all the slots of its code as
+zero words, without reading the window memory. A block's flag is fixed before
+its first word leaves and never changes. ``tlast`` is set on the last word of
+every block.
+
+Latency and line gaps
+~~~~~~~~~~~~~~~~~~~~~
+
+``rx_line_valid_i`` may be low in any cycle and for any number of cycles. The
+receive path advances on valid line words, and gaps change only when client
+words leave, never which words leave, their flags or their order.
+
+A client word of an unmarked block leaves exactly ``C`` cycles after the valid
+line word that arrives ``N`` valid words after the line word carrying its last
+payload bit. ``N`` and ``C`` are constants of the design, the same for both
+codes, every bit offset, every ``RX_PASSES`` value, and across switches, slips
+and relocks. On a continuous line the latency is ``N + C`` cycles, constant to
+the cycle, and at most 3,375 cycles (7.5 block periods). The words of a marked
+block leave in order between the blocks before and after it, at no fixed
+latency.
 
 Registers
 ---------

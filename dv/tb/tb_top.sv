@@ -384,6 +384,8 @@ module tb_top;
   // Test sequences
   `include "tb_top_tests.svh"
   `include "tb_top_rx_tests.svh"
+  `include "tb_top_link_tests.svh"
+  `include "tb_top_ctrl_tests.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "";
@@ -420,7 +422,12 @@ module tb_top;
       "rx_align_payload": test_rx_align_payload();
       "rx_soft_reset": test_rx_soft_reset();
       "rx_burst": test_rx_burst();
-      default: fail($sformatf("unknown test '%s'", test_name));
+      default: begin
+        bit found = 1'b0;
+        run_link_test(test_name, found);
+        if (!found) run_ctrl_test(test_name, found);
+        if (!found) fail($sformatf("unknown test '%s'", test_name));
+      end
     endcase
     end_test();
   end
