@@ -13,7 +13,8 @@ import time
 import zlib
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-BUILD = ROOT / "build" / "test"
+# PLM_BUILD moves the work folders, so that several checkouts can share one tree
+BUILD = ROOT / os.environ.get("PLM_BUILD", "build") / "test"
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "-O2", "-j", "2",
