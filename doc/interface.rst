@@ -34,7 +34,7 @@ after the one that completes the ``CTRL`` write clearing the bit.
    * - ``rst_ni``
      - in
      - 1
-     - Hardware reset, active low, asynchronous assertion. Clears the whole block.
+     - Hardware reset, active low. It may be asserted asynchronously, but it must be released synchronously to ``clk_i`` (by the integrator's reset synchronizer), because the block has none. Clears the whole block.
    * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
      - in
      - 1
