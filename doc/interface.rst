@@ -427,6 +427,16 @@ A single CRC-valid copy that disagrees with the schedule is ignored, because a
 copy with four bit errors can pass the CRC by accident. ``switch_seen`` is high
 while a switch is announced.
 
+The schedule follows every switch as long as no frame carries more than one
+CRC-valid copy with wrong fields and at least one of the frames from ``F`` to
+``T - 1`` of the switch is agreed. When no frame of a countdown is agreed, frame
+``T`` and the unagreed frames after it are decoded with the old code until the
+first agreed frame overrides the schedule. Those blocks are flagged by the
+own-code check, which reads the decoded copies. A T3 block decoded as T4 keeps
+nonzero syndromes, and a T4 block decoded as T3 decodes to its sent copies,
+which name T4, so a block decoded with the wrong code is flagged whatever
+happened to its header on the line (``model/README.rst``, code switch model).
+
 Decoding
 ~~~~~~~~
 
@@ -460,7 +470,10 @@ A pass issues eight consecutive codewords of one pair a cycle, 60 cycles a
 pair. The next pair starts once the decoders and the correction router hold
 nothing of the previous one. Crossing updates that still wait in a store bank
 are taken into the read of the codeword they belong to, so they never delay
-the next pair. Issue stops at cycle 406 after the block boundary, which leaves
+the next pair. The pass of period ``m`` starts at the receive block boundary,
+which is one cycle after the deframer has read the count of B(m-7) at aligned
+word 1 of B(m), so no flip of that pass can change the count before it is read.
+Issue stops at cycle 406 after the block boundary, which leaves
 the final drain time before a boundary that comes 449 cycles later. Cycles in
 which the decode loop is frozen, because a store bank or the window memory
 cannot take an update or a flip, count against that limit. Groups not issued
@@ -509,7 +522,12 @@ codes, every bit offset, every ``RX_PASSES`` value, and across switches, slips
 and relocks. On a continuous line the latency is ``N + C`` cycles, constant to
 the cycle, and at most 3,375 cycles (7.5 block periods). The words of a marked
 block leave in order between the blocks before and after it, at no fixed
-latency.
+latency. No word of B(j) leaves before B(j+7) starts to arrive, because its
+flag is fixed when its delivery starts and a slip at B(j+7) can still mark it.
+
+The marking of a slip or a loss of lock takes effect before the pair that
+departs at the same block boundary is counted, so that pair is not counted in
+``RX_CNT_FAILED_CW``.
 
 Registers
 ---------
