@@ -6,10 +6,12 @@ module plm_deframer
   import plm_pkg::*;
   import plm_wm_pkg::*;
   import plm_rx_core_pkg::*;
+  import plm_rx_framer_pkg::PLM_RX_TAIL_STEPS;
 (
     input  logic                                                        clk_i,
     input  logic                                                        rst_ni,
     input  logic                                                        step_i,
+    input  logic                                                        pace_i,
     input  logic          [   PLM_WORD_IDX_W-1:0]                       index_i,
     input  logic          [    PLM_RX_SLOT_W-1:0]                       head_i,
     input  plm_rx_block_t [  PLM_BLOCK_SLOTS-1:0]                       blocks_i,
@@ -40,6 +42,8 @@ module plm_deframer
   localparam int unsigned WordStep = PLM_W - PLM_N;
   localparam int unsigned LastColumn = PLM_N - 1;
   localparam int unsigned FirstWordEnd = PLM_OH_BITS + PLM_W - 1;
+  localparam int unsigned LeadW = PLM_WORD_IDX_W + 2;
+  localparam int unsigned SyncLead = Lag + 1;
 
   typedef logic [PLM_WORD_IDX_W-1:0] word_t;
   typedef logic [PLM_ROW_W-1:0] row_t;
@@ -48,6 +52,7 @@ module plm_deframer
   typedef logic [PLM_RX_SLOT_W-1:0] slot_t;
   typedef logic [$clog2(PLM_W)-1:0] offset_t;
   typedef logic [$clog2(PLM_W)+1:0] distance_t;
+  typedef logic signed [LeadW-1:0] lead_t;
 
   // Place of a bit as row and column of the block
   typedef struct packed {
@@ -158,14 +163,11 @@ module plm_deframer
   };
 
   // Follow the period of the arriving block
-  logic  block_start;
-  word_t expected;
-  logic  period_q;
-  logic  period;
+  logic block_start;
+  logic period_q;
+  logic period;
 
   assign block_start = step_i && (index_i == '0);
-  assign expected = (index_i >= word_t'(Lag)) ? index_i - word_t'(Lag) :
-      index_i + word_t'(PLM_WORDS - Lag);
   assign period = block_start ? !period_q : period_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -263,6 +265,9 @@ module plm_deframer
   end
 
   // Replay the delivered block a fixed lag behind arrival
+  // A line word without an aligned word (pace_i) steps the replay too. A
+  // finished replay waits for aligned word 4 of the arriving block, which
+  // absorbs a replay that ran ahead across a late slip or a loss of lock.
   logic synced_q;
   word_t replay_q;
   logic context_valid_q;
@@ -272,7 +277,11 @@ module plm_deframer
   logic context_entry_q;
   offset_t context_offset_q;
   place_t stream_q;
+  logic advance;
+  logic replay_end;
   logic switch_context;
+  logic replay_step;
+  lead_t lead;
   logic behind;
   logic twice;
   place_t stream_next;
@@ -281,9 +290,23 @@ module plm_deframer
   verdict_t incoming;
 
   assign incoming = verdict_q[period];
-  assign switch_context = step_i && (synced_q ? (replay_q == word_t'(LastWord)) :
-      (index_i == word_t'(Lag)));
-  assign behind = (replay_q + 1'b1) != expected;
+  assign advance = step_i || pace_i;
+  assign replay_end = replay_q == word_t'(LastWord);
+  assign switch_context = step_i && (index_i >= word_t'(Lag)) &&
+      (synced_q ? replay_end : (index_i == word_t'(Lag)));
+  assign replay_step = switch_context || (advance && synced_q && !replay_end);
+
+  // Measure how far the replay trails arrival, in sync the lead is Lag + 1
+  assign lead = lead_t'(index_i) - lead_t'(replay_q);
+
+  always_comb begin
+    behind = 1'b0;
+    for (int drift = 1; drift <= int'(MaxDrift); drift++) begin
+      if (lead == lead_t'(SyncLead + drift) || lead == lead_t'(SyncLead + drift - PLM_WORDS)) begin
+        behind = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     twice = 1'b0;
@@ -291,7 +314,7 @@ module plm_deframer
       stream_next = FirstStreamPlace;
       first_read  = '0;
     end else begin
-      twice = !context_read_q && behind && (replay_q + word_t'(2) < word_t'(LastWord));
+      twice = step_i && !context_read_q && behind && (replay_q + word_t'(2) < word_t'(LastWord));
       stream_next = next_stream_place(stream_q, twice);
       first_read = stream_q.row + 1'b1;
     end
@@ -309,7 +332,7 @@ module plm_deframer
       context_entry_q <= 1'b0;
       context_offset_q <= '0;
       stream_q <= FirstStreamPlace;
-    end else if (step_i && (synced_q || switch_context)) begin
+    end else if (replay_step) begin
       synced_q <= 1'b1;
       stream_q <= stream_next;
       if (switch_context) begin
@@ -332,10 +355,15 @@ module plm_deframer
   plm_wm_halfrow_t [Lanes-1:0] request_halfrow;
   read_tag_t request_tag;
   logic reading;
+  logic count_read;
+  logic own_read;
   slot_t read_slot;
 
-  assign reading = step_i && (switch_context ? incoming.valid && !incoming.marked : context_read_q);
+  assign reading = replay_step && (switch_context ? incoming.valid && !incoming.marked : context_read_q);
   assign read_slot = switch_context ? incoming.slot : context_slot_q;
+  assign count_read = count_step && blocks_i[deliver_slot].valid && !blocks_i[deliver_slot].marked &&
+      blocks_i[count_slot].valid;
+  assign own_read = own_step && incoming.valid && !incoming.marked;
 
   always_comb begin
     request_valid = '0;
@@ -354,8 +382,7 @@ module plm_deframer
       end
     end
 
-    if (count_step && blocks_i[deliver_slot].valid && !blocks_i[deliver_slot].marked &&
-        blocks_i[count_slot].valid) begin
+    if (count_read) begin
       request_tag.check = CHECK_COUNT;
       request_valid[3:2] = 2'b11;
       request_slot[2] = count_slot;
@@ -363,7 +390,7 @@ module plm_deframer
       request_halfrow[2] = plm_wm_halfrow_t'(0);
       request_halfrow[3] = plm_wm_halfrow_t'(1);
     end
-    if (own_step && incoming.valid && !incoming.marked) begin
+    if (own_read) begin
       request_tag.check = CHECK_OWN;
       request_valid[3:2] = 2'b11;
       request_slot[2] = incoming.slot;
@@ -473,7 +500,7 @@ module plm_deframer
       word_first_q <= '0;
       word_last_q <= '0;
     end else begin
-      word_step_q <= step_i && (synced_q || switch_context);
+      word_step_q <= advance && (synced_q || switch_context);
       if (switch_context) begin
         word_q <= '0;
         word_first_q <= (incoming.code == PLM_CODE_T4) ? FirstStartT4 : FirstStartT3;
@@ -557,24 +584,40 @@ module plm_deframer
   logic unused_fields;
   assign unused_fields = ^{check_tag_q.push, incoming, outgoing, returned_row[PLM_N-1:PLM_OH_BITS]};
 
-  // Hold the late words one cycle
-  logic late_valid_q;
+  // Hold a late word until the next line word reaches the output
+  // Its last bit came in the line word after the one that stepped it, so it
+  // leaves with that line word, which keeps the latency equal for every bit
+  // offset and any gap pattern.
+  localparam int unsigned OutDelay = EmitDelay + 5;
+  logic [OutDelay-1:0] tick_q;
+  logic tick;
+  logic late_held_q;
   logic late_user_q;
   logic late_last_q;
   logic [PLM_W-1:0] late_data_q;
   logic early_valid;
+  logic late_release;
 
+  assign tick = tick_q[OutDelay-1];
   assign early_valid = out_valid_q && !out_late_q;
+  assign late_release = late_held_q && tick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tick_q <= '0;
+    else tick_q <= {tick_q[OutDelay-2:0], advance};
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      late_valid_q <= 1'b0;
-      late_user_q  <= 1'b0;
-      late_last_q  <= 1'b0;
-    end else begin
-      late_valid_q <= out_valid_q && out_late_q;
-      late_user_q  <= out_user_q;
-      late_last_q  <= out_last_q;
+      late_held_q <= 1'b0;
+      late_user_q <= 1'b0;
+      late_last_q <= 1'b0;
+    end else if (out_valid_q && out_late_q) begin
+      late_held_q <= 1'b1;
+      late_user_q <= out_user_q;
+      late_last_q <= out_last_q;
+    end else if (late_release) begin
+      late_held_q <= 1'b0;
     end
   end
 
@@ -582,13 +625,19 @@ module plm_deframer
     if (out_valid_q && out_late_q) late_data_q <= out_data_q;
   end
 
-  assign client_tvalid_o = early_valid || late_valid_q;
-  assign client_tdata_o = late_valid_q ? late_data_q : out_data_q;
-  assign client_tuser_o = late_valid_q ? late_user_q : out_user_q && early_valid;
-  assign client_tlast_o = late_valid_q ? late_last_q : out_last_q && early_valid;
+  assign client_tvalid_o = early_valid || late_release;
+  assign client_tdata_o = late_release ? late_data_q : out_data_q;
+  assign client_tuser_o = late_release ? late_user_q : out_user_q && early_valid;
+  assign client_tlast_o = late_release ? late_last_q : out_last_q && early_valid;
   assign bad_block_o = bad_block_q;
 
   // Delivery rules
+  // A replay runs at most one word ahead, after a late slip, or up to the drift limit behind
+  logic lead_in_range;
+
+  assign lead_in_range = (lead >= lead_t'(SyncLead - 1) && lead <= lead_t'(SyncLead + MaxDrift)) ||
+      (lead >= lead_t'(SyncLead - 1 - PLM_WORDS) && lead <= lead_t'(SyncLead + MaxDrift - PLM_WORDS));
+
   `PLM_ASSERT(VerdictBeforeFirstWord, clk_i, rst_ni, packed_valid |-> outgoing.done)
   `PLM_ASSERT(SummaryBeforeFlag, clk_i, rst_ni,
               finish && verdict_q[finish_entry].valid |-> verdict_q[finish_entry].summary_seen)
@@ -601,16 +650,18 @@ module plm_deframer
   `PLM_ASSERT(
       DeliverSevenBack, clk_i, rst_ni,
       count_step && blocks_i[deliver_slot].valid |-> stamp_age == PLM_RX_STAMP_W'(PLM_RX_DELIVERY_AGE))
-  `PLM_ASSERT(
-      ReplayDriftSmall, clk_i, rst_ni,
-      step_i && synced_q && !switch_context |-> ((expected >= replay_q + 1'b1) ? expected - (replay_q + 1'b1) : expected + word_t'(PLM_WORDS) - (replay_q + 1'b1)) <= word_t'(MaxDrift))
+  `PLM_ASSERT(ReplayDriftSmall, clk_i, rst_ni, step_i && synced_q && !replay_end |-> lead_in_range)
   `PLM_ASSERT(OneOrTwoRows, clk_i, rst_ni, reading |-> read_rows inside {2'd1, 2'd2})
   `PLM_ASSERT(CheckLanesFree, clk_i, rst_ni,
-              (count_step || own_step) && reading |-> read_rows == 2'd1)
+              (count_read || own_read) && reading |-> read_rows == 2'd1)
   `PLM_ASSERT(ReadSettledSlot, clk_i, rst_ni, read_valid_o[0] |-> settled_i[read_slot_o[0]])
   `PLM_ASSERT(ReturnWithTag, clk_i, rst_ni, read_valid_i != '0 |-> tag_valid_q[ReturnDelay-1])
   `PLM_ASSERT(CheckResultInOrder, clk_i, rst_ni, overhead_valid |-> check_tag_q.check != CHECK_NONE)
-  `PLM_ASSERT(LateWordAlone, clk_i, rst_ni, !(late_valid_q && early_valid))
+  `PLM_ASSERT(LateWordAlone, clk_i, rst_ni, !(late_release && early_valid))
+  `PLM_ASSERT(LateWordReleased, clk_i, rst_ni,
+              out_valid_q && out_late_q |-> !late_held_q || late_release)
+  `PLM_ASSERT(WordWithItsTick, clk_i, rst_ni, out_valid_q |-> tick)
+  `PLM_ASSERT_INIT(TailCoversDelivery, PLM_RX_TAIL_STEPS >= Lag + MaxDrift + 1)
   `PLM_ASSERT(LastBitWithinWord, clk_i, rst_ni,
               word_due && context_read_q |-> last_distance < distance_t'(PLM_W))
   `PLM_ASSERT(DepthInRange, clk_i, rst_ni,

@@ -21,7 +21,6 @@ module plm_rx_core
 );
 
   localparam int unsigned FlipLanes = PLM_NDEC;
-  localparam int unsigned DecodeDelay = 2;
   localparam int unsigned CorrW = 16;
   localparam int unsigned FailedW = PLM_SLOT_CNT_W;
   localparam logic [FailedW-1:0] IncMax = FailedW'({PLM_CNT_INC_W{1'b1}});
@@ -29,6 +28,7 @@ module plm_rx_core
   // Find the frame and align the words
   plm_rx_word_t word;
   plm_rx_info_t info;
+  logic pace;
   logic locked;
   plm_code_e code;
   logic switch_seen;
@@ -43,6 +43,7 @@ module plm_rx_core
       .line_data_i  (line_data_i),
       .word_o       (word),
       .info_o       (info),
+      .pace_o       (pace),
       .locked_o     (locked),
       .code_o       (code),
       .switch_seen_o(switch_seen),
@@ -67,67 +68,106 @@ module plm_rx_core
   logic [PLM_RX_SLOT_W-1:0] head;
   plm_rx_block_t [PLM_BLOCK_SLOTS-1:0] blocks;
   logic [PLM_RX_PAIR_W-1:0] forming_pair;
-  logic [PLM_RX_PAIR_W-1:0] departing_pair;
   plm_rx_pair_t [PLM_PAIR_SLOTS-1:0] pairs;
   logic bad_block;
   plm_rx_stat_t stat;
 
   plm_rx_ctrl u_ctrl (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .info_i          (info),
-      .locked_i        (locked),
-      .code_i          (code),
-      .switch_seen_i   (switch_seen),
-      .lock_change_i   (lock_change),
-      .slip_i          (slip),
-      .disagree_i      (disagree),
-      .bad_block_i     (bad_block),
-      .head_o          (head),
-      .blocks_o        (blocks),
-      .forming_pair_o  (forming_pair),
-      .departing_pair_o(departing_pair),
-      .pairs_o         (pairs),
-      .stat_o          (stat)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .info_i        (info),
+      .locked_i      (locked),
+      .code_i        (code),
+      .switch_seen_i (switch_seen),
+      .lock_change_i (lock_change),
+      .slip_i        (slip),
+      .disagree_i    (disagree),
+      .bad_block_i   (bad_block),
+      .head_o        (head),
+      .blocks_o      (blocks),
+      .forming_pair_o(forming_pair),
+      .pairs_o       (pairs),
+      .stat_o        (stat)
   );
 
   // Switch the arrival slot with row 0
   // The rows trail the aligned words by the syndrome engine latency, so the
-  // slot and the forming pair follow row 0 rather than the block start.
+  // slot follows row 0 rather than the block start.
   logic row_start;
   logic [PLM_RX_SLOT_W-1:0] row_slot_q;
-  logic [PLM_RX_PAIR_W-1:0] row_pair_q;
   logic [PLM_RX_SLOT_W-1:0] arrive_slot;
-  logic [PLM_RX_PAIR_W-1:0] update_pair;
 
   assign row_start   = rows[0].valid && (rows[0].row == '0);
   assign arrive_slot = row_start ? head : row_slot_q;
-  assign update_pair = row_start ? forming_pair : row_pair_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) row_slot_q <= '0;
+    else if (row_start) row_slot_q <= head;
+  end
+
+  // Start the decode pass the cycle after the word count request
+  // The pass of the period can then never change row 0 of B(m-6) before the
+  // deframer reads it, whatever gaps the line has. By then the control has
+  // stepped its rings and the register file has committed RX_PASSES at the
+  // status block_start, so the pass uses the value RX_STATUS shows.
+  logic count_request;
+  logic boundary;
+
+  assign count_request = word.valid && (word.index == PLM_WORD_IDX_W'(PLM_RX_COUNT_WORD));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) boundary <= 1'b0;
+    else boundary <= count_request;
+  end
+
+  // Hold the syndrome update of row 0 until the boundary has passed
+  // The store clears the forming slot and takes its number at the boundary.
+  // Row 0 leaves the syndrome engine 5 cycles after aligned word 0, which a
+  // gap before aligned word 1 can put ahead of the boundary.
+  logic awaiting_q;
+  logic held_q;
+  plm_syn_upd_t held_update_q;
+  logic row_zero_update;
+  logic hold_update;
+  logic release_update;
+  plm_syn_upd_t decode_updates[PLM_RX_ROW_LANES];
+  plm_syn_upd_t decode_updates_q[PLM_RX_ROW_LANES];
+
+  assign row_zero_update = syn_updates[0].valid && (syn_updates[0].codeword == '0);
+  assign hold_update = row_zero_update && awaiting_q;
+  assign release_update = held_q && !awaiting_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_slot_q <= '0;
-      row_pair_q <= '0;
-    end else if (row_start) begin
-      row_slot_q <= head;
-      row_pair_q <= forming_pair;
+      awaiting_q <= 1'b0;
+      held_q <= 1'b0;
+      held_update_q <= '0;
+    end else begin
+      if (info.valid) awaiting_q <= 1'b1;
+      else if (boundary) awaiting_q <= 1'b0;
+      if (hold_update) begin
+        held_q <= 1'b1;
+        held_update_q <= syn_updates[0];
+      end else if (release_update) begin
+        held_q <= 1'b0;
+      end
     end
   end
 
-  // Start the decode pass two cycles after the block start
-  // By then the control has stepped its rings, so the forming slot and the
-  // pair tables are the new ones, and the register file has committed
-  // RX_PASSES at the status block_start, so the pass uses the value that
-  // RX_STATUS shows for this period.
-  logic [DecodeDelay-1:0] boundary_q;
-  logic boundary;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) boundary_q <= '0;
-    else boundary_q <= {boundary_q[DecodeDelay-2:0], info.valid};
+  always_comb begin
+    for (int lane = 0; lane < PLM_RX_ROW_LANES; lane++) begin
+      decode_updates[lane] = hold_update ? '0 : syn_updates[lane];
+    end
+    if (release_update) decode_updates[0] = held_update_q;
   end
 
-  assign boundary = boundary_q[DecodeDelay-1];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int lane = 0; lane < PLM_RX_ROW_LANES; lane++) decode_updates_q[lane] <= '0;
+    end else begin
+      decode_updates_q <= decode_updates;
+    end
+  end
 
   // Unpack the pair tables
   logic [PLM_PAIR_SLOTS-1:0] pair_marked;
@@ -158,8 +198,6 @@ module plm_rx_core
   logic [PLM_SLOT_CNT_W-1:0] departing_failed;
   logic cleared_nonzero;
   logic [PLM_CNT_INC_W-1:0] skipped_inc;
-  logic pass_busy;
-  logic freeze;
 
   plm_rx_decode #(
       .FLIP_LANES(FlipLanes)
@@ -173,7 +211,7 @@ module plm_rx_core
       .pair_older_block_i (pair_older),
       .pair_newer_block_i (pair_newer),
       .passes_i           (passes_i),
-      .arrive_upd_i       (syn_updates),
+      .arrive_upd_i       (decode_updates_q),
       .flip_valid_o       (flip_valid),
       .flip_slot_o        (flip_slot),
       .flip_halfrow_o     (flip_halfrow),
@@ -184,13 +222,9 @@ module plm_rx_core
       .departing_failed_o (departing_failed),
       .cleared_nonzero_o  (cleared_nonzero),
       .skipped_inc_o      (skipped_inc),
-      .pass_busy_o        (pass_busy),
-      .freeze_o           (freeze)
+      .pass_busy_o        (),
+      .freeze_o           ()
   );
-
-  // The store follows the forming slot from the updates themselves
-  logic unused_decode;
-  assign unused_decode = ^{departing_pair, update_pair, pass_busy, freeze};
 
   // Hold the window
   logic [PLM_RX_READ_LANES-1:0] read_request;
@@ -227,6 +261,7 @@ module plm_rx_core
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .step_i         (word.valid),
+      .pace_i         (pace),
       .index_i        (word.index),
       .head_i         (head),
       .blocks_i       (blocks),
@@ -302,13 +337,33 @@ module plm_rx_core
     cnt_inc_o[PLM_CNT_SKIPPED] = skipped_inc;
   end
 
+  // Watch row 0 of B(m-6) from the word count request until its read
+  localparam int unsigned CountWindow = PLM_RX_ROW_LATENCY + 1;
+  logic [  CountWindow-1:0] count_window_q;
+  logic [PLM_RX_SLOT_W-1:0] count_slot;
+
+  assign count_slot = head - PLM_RX_SLOT_W'(PLM_RX_DELIVERY_AGE - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) count_window_q <= '0;
+    else count_window_q <= {count_window_q[CountWindow-2:0], count_request};
+  end
+
+  for (genvar lane = 0; lane < FlipLanes; lane++) begin : gen_count_checks
+    `PLM_ASSERT(NoFlipBeforeCountRead, clk_i, rst_ni,
+                flip_valid[lane] && flip_slot[lane] == count_slot &&
+                flip_halfrow[lane] < PLM_WM_HALFROW_W'(2) |-> count_window_q == '0)
+  end
+
   // The deframer delays its reads by the same latency to meet arrival in step
   `PLM_ASSERT(RowsTrailWords, clk_i, rst_ni, word.valid |-> ##PLM_RX_ROW_LATENCY rows[0].valid)
   `PLM_ASSERT(NoRowWithoutWord, clk_i, rst_ni, !word.valid |-> ##PLM_RX_ROW_LATENCY !rows[0].valid)
   `PLM_ASSERT(CorrBacklogNeverSaturates, clk_i, rst_ni, !ones_next[CorrW] && !zeros_next[CorrW])
   `PLM_ASSERT(FailedDrainedBeforeNext, clk_i, rst_ni, summary_valid |-> failed_left_q <= IncMax)
-  `PLM_ASSERT(BoundaryBeforeRowZero, clk_i, rst_ni,
-              info.valid |-> !row_start ##1 !row_start ##1 !row_start)
+  `PLM_ASSERT(RowZeroAfterBoundary, clk_i, rst_ni,
+              decode_updates_q[0].valid && decode_updates_q[0].codeword == '0 |-> !awaiting_q)
+  `PLM_ASSERT(HeldUpdateAlone, clk_i, rst_ni, held_q |-> !syn_updates[0].valid)
+  `PLM_ASSERT(BoundaryOncePerBlock, clk_i, rst_ni, boundary |-> awaiting_q)
   `PLM_ASSERT(RowZeroWithWordZero, clk_i, rst_ni,
               word.valid && word.index == '0 |-> ##PLM_RX_ROW_LATENCY row_start)
 

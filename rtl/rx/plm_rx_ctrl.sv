@@ -19,7 +19,6 @@ module plm_rx_ctrl
     output logic          [  PLM_RX_SLOT_W-1:0] head_o,
     output plm_rx_block_t [PLM_BLOCK_SLOTS-1:0] blocks_o,
     output logic          [  PLM_RX_PAIR_W-1:0] forming_pair_o,
-    output logic          [  PLM_RX_PAIR_W-1:0] departing_pair_o,
     output plm_rx_pair_t  [ PLM_PAIR_SLOTS-1:0] pairs_o,
     output plm_rx_stat_t                        stat_o
 );
@@ -28,7 +27,6 @@ module plm_rx_ctrl
   typedef logic [PLM_RX_PAIR_W-1:0] pair_t;
 
   localparam pair_t LastPair = pair_t'(PLM_PAIR_SLOTS - 1);
-  localparam pair_t DepartingAge = pair_t'(PLM_WIN_PAIRS + 1);
 
   logic start;
   logic loss;
@@ -54,30 +52,37 @@ module plm_rx_ctrl
     end
   end
 
-  // Record the arriving block and mark the window on loss of lock
+  // Flush the window at the block start after a slip or a loss of lock
+  // The marks wait for that start, so the pass then running and the verdict
+  // of the block being delivered see the window as it was.
+  logic flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) flush_q <= 1'b0;
+    else if (start) flush_q <= 1'b0;
+    else if (slip_i || loss) flush_q <= 1'b1;
+  end
+
+  // Record the arriving block
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       blocks_q <= '0;
-    end else begin
+    end else if (start) begin
       for (int slot = 0; slot < PLM_BLOCK_SLOTS; slot++) begin
-        if (loss && blocks_q[slot].valid) blocks_q[slot].marked <= 1'b1;
+        if (flush_q && blocks_q[slot].valid) blocks_q[slot].marked <= 1'b1;
       end
-      if (start) begin
-        blocks_q[head_q+1'b1].valid <= 1'b1;
-        blocks_q[head_q+1'b1].marked <= info_i.marked;
-        blocks_q[head_q+1'b1].code <= info_i.code;
-        blocks_q[head_q+1'b1].frame_count <= info_i.frame_count;
-        blocks_q[head_q+1'b1].stamp <= sequence_q;
-        blocks_q[head_q+1'b1].bit_offset <= info_i.bit_offset;
-      end
+      blocks_q[head_q+1'b1].valid <= 1'b1;
+      blocks_q[head_q+1'b1].marked <= info_i.marked;
+      blocks_q[head_q+1'b1].code <= info_i.code;
+      blocks_q[head_q+1'b1].frame_count <= info_i.frame_count;
+      blocks_q[head_q+1'b1].stamp <= sequence_q;
+      blocks_q[head_q+1'b1].bit_offset <= info_i.bit_offset;
     end
   end
 
   assign head_o = head_q;
   assign blocks_o = blocks_q;
   assign forming_pair_o = forming_q;
-  assign departing_pair_o = (forming_q >= DepartingAge) ? forming_q - DepartingAge :
-      forming_q + pair_t'(PLM_PAIR_SLOTS) - DepartingAge;
 
   // Map every pair slot to its two blocks
   always_comb begin
@@ -135,6 +140,7 @@ module plm_rx_ctrl
   `PLM_ASSERT(StartWhileLocked, clk_i, rst_ni, start |-> locked_i)
   `PLM_ASSERT(SlipWhileLocked, clk_i, rst_ni, slip_i |-> locked_i)
   `PLM_ASSERT(NoStartAtLoss, clk_i, rst_ni, !(start && loss))
+  `PLM_ASSERT(NoStartAtSlip, clk_i, rst_ni, !(start && slip_i))
   `PLM_ASSERT(FormingPairInRange, clk_i, rst_ni, forming_q <= LastPair)
   `PLM_ASSERT_INIT(RingsMatchWindow,
                    PLM_BLOCK_SLOTS == PLM_WIN_PAIRS + 3 && PLM_PAIR_SLOTS == PLM_WIN_PAIRS + 2)

@@ -12,6 +12,7 @@ module plm_rx_framer
     input  logic         [PLM_W-1:0] line_data_i,
     output plm_rx_word_t             word_o,
     output plm_rx_info_t             info_o,
+    output logic                     pace_o,
     output logic                     locked_o,
     output plm_code_e                code_o,
     output logic                     switch_seen_o,
@@ -27,6 +28,7 @@ module plm_rx_framer
   localparam int unsigned OutTap = LatencyWords - ShiftStages;
   localparam int unsigned LineDepth = OutTap + 1;
   localparam int unsigned LastIndex = PLM_WORDS - 1;
+  localparam int unsigned LastTailStep = PLM_RX_TAIL_STEPS - 1;
   localparam int unsigned FrameCountW = 16;
   localparam int unsigned CoarseW = 4;
   localparam int unsigned CoarseBits = PLM_W + (1 << CoarseW) - 1;
@@ -49,7 +51,7 @@ module plm_rx_framer
   end
 
   // Delay the line words for the copy cut and the output shift
-  logic [PLM_W-1:0] line_q[LineDepth];
+  logic [LineDepth-1:0][PLM_W-1:0] line_q;
   logic primed_q;
 
   always_ff @(posedge clk_i) begin
@@ -338,15 +340,23 @@ module plm_rx_framer
   end
 
   // Count words through the block
+  // A line word without an aligned word still steps delivery while a tail
+  // runs after a loss, or between a block and a slip block that starts one
+  // word late, so the block being delivered keeps its latency.
   logic block_open_q;
+  logic tail_open_q;
   index_t index_q;
   logic [PLM_RX_OFS_W-1:0] out_offset_q;
   logic emit;
+  logic tail_step;
+  logic pace;
   index_t emit_index;
   logic [PLM_RX_OFS_W-1:0] emit_offset;
 
   always_comb begin
-    emit = start_now || block_open_q;
+    emit = (start_now && !arriving.tail) || block_open_q;
+    tail_step = (start_now && arriving.tail) || tail_open_q;
+    pace = tail_step || (pending_q.valid && !start_now);
     emit_index = start_now ? '0 : index_q + 1'b1;
     emit_offset = start_now ? arriving.offset : out_offset_q;
   end
@@ -354,13 +364,13 @@ module plm_rx_framer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       block_open_q <= 1'b0;
+      tail_open_q <= 1'b0;
       index_q <= '0;
       out_offset_q <= '0;
     end else if (step_q) begin
-      if (emit) begin
-        index_q <= emit_index;
-        block_open_q <= (emit_index != index_t'(LastIndex));
-      end
+      if (emit || tail_step) index_q <= emit_index;
+      if (emit) block_open_q <= (emit_index != index_t'(LastIndex));
+      if (tail_step) tail_open_q <= (emit_index != index_t'(LastTailStep));
       out_offset_q <= emit_offset;
     end
   end
@@ -370,6 +380,7 @@ module plm_rx_framer
   logic [CoarseBits-1:0] coarse_q;
   logic [CoarseW-1:0] fine_q;
   logic shift_emit_q;
+  logic shift_pace_q;
   index_t shift_index_q;
   plm_rx_info_t shift_info_q;
   plm_rx_info_t shift_info_d;
@@ -381,7 +392,7 @@ module plm_rx_framer
 
   always_comb begin
     shift_info_d = '0;
-    shift_info_d.valid = start_now;
+    shift_info_d.valid = start_now && !arriving.tail;
     shift_info_d.frame_count = arriving.frame_count;
     shift_info_d.code = arriving.code;
     shift_info_d.marked = arriving.marked;
@@ -399,10 +410,12 @@ module plm_rx_framer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shift_emit_q  <= 1'b0;
+      shift_pace_q  <= 1'b0;
       shift_index_q <= '0;
       shift_info_q  <= '0;
     end else if (step_q) begin
       shift_emit_q  <= emit;
+      shift_pace_q  <= pace;
       shift_index_q <= emit_index;
       shift_info_q  <= shift_info_d;
     end
@@ -411,6 +424,7 @@ module plm_rx_framer
   // Present the aligned word
   logic [PLM_W-1:0] word_data_q;
   logic word_valid_q;
+  logic pace_q;
   index_t word_index_q;
   plm_rx_info_t info_q;
 
@@ -421,10 +435,12 @@ module plm_rx_framer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       word_valid_q <= 1'b0;
+      pace_q <= 1'b0;
       word_index_q <= '0;
       info_q <= '0;
     end else begin
       word_valid_q <= step_q && shift_emit_q;
+      pace_q <= step_q && shift_pace_q;
       info_q.valid <= step_q && shift_info_q.valid;
       if (step_q) begin
         word_index_q <= shift_index_q;
@@ -441,6 +457,7 @@ module plm_rx_framer
   assign word_o.index = word_index_q;
   assign word_o.data = word_data_q;
   assign info_o = info_q;
+  assign pace_o = pace_q;
   assign locked_o = locked_q;
   assign lock_change_o = lock_change_q;
   assign slip_o = slip_q;
@@ -450,5 +467,7 @@ module plm_rx_framer
   `PLM_ASSERT(SingleSlipTarget, clk_i, rst_ni, !(step_q && frame_due) || $onehot0(slip_lanes))
   `PLM_ASSERT(StartsApart, clk_i, rst_ni, start.valid |-> !pending_q.valid)
   `PLM_ASSERT(SlipWhileLocked, clk_i, rst_ni, slip_q |-> locked_q)
+  `PLM_ASSERT(PaceWithoutWord, clk_i, rst_ni, !(pace_q && word_valid_q))
+  `PLM_ASSERT(PaceOutsideBlock, clk_i, rst_ni, step_q && pace |-> !block_open_q)
 
 endmodule

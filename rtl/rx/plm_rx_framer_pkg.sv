@@ -22,6 +22,11 @@ package plm_rx_framer_pkg;
   // the edge that samples line word w + 10
   localparam int unsigned PLM_RX_LATENCY_WORDS = 10;
 
+  // Line words after a loss of lock that still step delivery. They cover the
+  // delivery lag of 4 words, 3 words of replay drift and the release of a
+  // word held for its second line word.
+  localparam int unsigned PLM_RX_TAIL_STEPS = 8;
+
   // Copy fields the receiver acts on
   typedef struct packed {
     logic [PLM_COUNTDOWN_W-1:0] countdown;
@@ -77,6 +82,7 @@ package plm_rx_framer_pkg;
   // Block start handed from the schedule to the output stage
   typedef struct packed {
     logic                    valid;
+    logic                    tail;
     plm_rx_at_e              at;
     logic [PLM_RX_OFS_W-1:0] offset;
     logic [15:0]             frame_count;

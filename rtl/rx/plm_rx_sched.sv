@@ -40,6 +40,7 @@ module plm_rx_sched
   logic [CountW-1:0] expect_countdown;
   logic copies_match;
   logic announce;
+  logic [CountW-1:0] announced_at;
   logic [CountW-1:0] copy_switch_at;
 
   assign frame_count = decision_i.frame_count;
@@ -53,7 +54,8 @@ module plm_rx_sched
       (CountW'(decision_i.copy.countdown) == expect_countdown);
   assign announce = !pending_q && (decision_i.copy.code == scheduled_code) &&
       (decision_i.copy.countdown != '0);
-  assign copy_switch_at = frame_count + CountW'(decision_i.copy.countdown);
+  assign announced_at = frame_count + CountW'(decision_i.copy.countdown);
+  assign copy_switch_at = decision_i.copy.frame_count + CountW'(decision_i.copy.countdown);
 
   // Update the schedule once per block
   always_comb begin
@@ -63,8 +65,10 @@ module plm_rx_sched
     switch_at_d = switch_at_q;
     disagree_d = 1'b0;
 
+    // A loss starts the tail that completes the delivery in progress
     start_d = '0;
-    start_d.valid = decision_i.block;
+    start_d.valid = decision_i.block || decision_i.loss;
+    start_d.tail = decision_i.loss;
     start_d.at = decision_i.at;
     start_d.offset = decision_i.offset;
     start_d.frame_count = frame_count;
@@ -83,7 +87,7 @@ module plm_rx_sched
         current_d = scheduled_code;
         next_d = decision_i.copy.next_code;
         pending_d = 1'b1;
-        switch_at_d = copy_switch_at;
+        switch_at_d = announced_at;
       end else if (decision_i.good && decision_i.agreed && !copies_match) begin
         current_d = decision_i.copy.code;
         next_d = decision_i.copy.next_code;

@@ -66,10 +66,12 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--lag", type=int, default=4)
     parser.add_argument("--max-drift", type=int, default=3)
+    # A slip one word late puts the replay one word ahead until the block ends
+    parser.add_argument("--min-drift", type=int, default=-1)
     options = parser.parse_args()
 
     failures = 0
-    for drift in range(options.max_drift + 1):
+    for drift in range(options.min_drift, options.max_drift + 1):
         for slot in range(SLOTS):
             problems = check(options.lag, drift, slot)
             print(f"lag {options.lag} drift {drift} arriving slot {slot}: {len(problems)} problems", flush=True)

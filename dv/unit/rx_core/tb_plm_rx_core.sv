@@ -22,6 +22,7 @@ module tb_plm_rx_core;
   int unsigned code = 0;
   int unsigned offset = 0;
   int unsigned gap_percent = 0;
+  int unsigned gap_burst = 1;
   int unsigned client_percent = 100;
   int unsigned blocks = 24;
   int unsigned reset_block = 0;
@@ -34,6 +35,15 @@ module tb_plm_rx_core;
   int unsigned error_first = 8;
   int unsigned error_last = 0;
   int unsigned burst_frame = 0;
+  int unsigned edit_frame = 0;
+  int edit_bits = 0;
+  int unsigned edit2_frame = 0;
+  int edit2_bits = 0;
+  int unsigned blank_frame = 0;
+  int unsigned flagged = 0;
+  int unsigned slips = 0;
+  int unsigned latency_words = 0;
+  int unsigned latency_cycles = 0;
   bit verbose = 1'b0;
 
   // Clock and reset
@@ -222,6 +232,12 @@ module tb_plm_rx_core;
     frame_number = word_number / PLM_WORDS;
     if (burst_frame != 0 && frame_number == burst_frame && word_number % PLM_WORDS == PLM_WORDS / 2)
       mask = '1;
+    // Blank the alignment words of four frames, which loses lock
+    if (blank_frame != 0 && frame_number >= blank_frame && frame_number < blank_frame + 4 &&
+        word_number % PLM_WORDS == 0) begin
+      mask[15:0] = '1;
+      return data ^ mask;
+    end
     if (ber_ppm != 0 && frame_number >= error_first && frame_number <= error_last) begin
       if (error_gap < 0) error_gap = next_error_gap();
       while (error_gap < PLM_W) begin
@@ -240,29 +256,74 @@ module tb_plm_rx_core;
   endfunction
 
   // Loop the line back through a bit-offset gearbox and a gap queue
+  // Up to two edits drop (positive) or insert (negative) bits in the middle of
+  // a frame, which slips the line or, for more than 8 bits, loses lock.
+  localparam int unsigned GearBits = 3 * PLM_W;
   bit line_stop = 1'b0;
   word_t line_queue[$];
-  word_t last_tx = '0;
+  logic [GearBits-1:0] gear_bits = '0;
+  int gear_count = -1;
   longint rx_words = 0;
   longint rx_word_edge[$];
+  int unsigned gap_left = 0;
+
+  function automatic int edit_at(longint word_number);
+    if (edit_frame != 0 && word_number == longint'(edit_frame) * PLM_WORDS + PLM_WORDS / 2)
+      return edit_bits;
+    if (edit2_frame != 0 && word_number == longint'(edit2_frame) * PLM_WORDS + PLM_WORDS / 2)
+      return edit2_bits;
+    return 0;
+  endfunction
+
+  // Receive stream offset of a frame after the edits before it
+  function automatic longint frame_offset(int unsigned frame);
+    longint shift;
+    shift = offset;
+    if (edit_frame != 0 && frame > edit_frame) shift -= edit_bits;
+    if (edit2_frame != 0 && frame > edit2_frame) shift -= edit2_bits;
+    return shift;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && tx_line_valid) begin
       word_t corrupted;
+      logic [GearBits-1:0] next_bits;
+      int next_count;
+      int edit;
       corrupted = add_errors(tx_line_data, tx_words);
-      line_queue.push_back(
-          (offset == 0) ? corrupted : (corrupted << offset) | (last_tx >> (PLM_W - offset)));
-      last_tx <= corrupted;
+      next_count = (gear_count < 0) ? int'(offset) : gear_count;
+      next_bits = gear_bits | (GearBits'(corrupted) << next_count);
+      next_count += PLM_W;
+      edit = edit_at(tx_words);
+      if (edit > 0) begin
+        next_bits = next_bits >> edit;
+        next_count -= edit;
+      end else if (edit < 0) begin
+        next_bits = (next_bits << -edit) | (GearBits'(random_word()) & ((GearBits'(1) << -edit) - 1));
+        next_count += -edit;
+      end
+      while (next_count >= PLM_W) begin
+        line_queue.push_back(next_bits[PLM_W-1:0]);
+        next_bits = next_bits >> PLM_W;
+        next_count -= PLM_W;
+      end
+      gear_bits <= next_bits;
+      gear_count <= next_count;
     end
     if (rx_line_valid) begin
       rx_word_edge.push_back(edge_count);
       rx_words <= rx_words + 1;
     end
-    if (line_queue.size() != 0 && !line_stop && !chance(gap_percent)) begin
+    // A gap lasts 1 to gap_burst cycles
+    if (gap_left == 0 && chance(gap_percent)) begin
+      gap_left = (gap_burst > 1) ? 1 + random32() % gap_burst : 1;
+    end
+    if (line_queue.size() != 0 && !line_stop && gap_left == 0) begin
       rx_line_valid <= 1'b1;
       rx_line_data  <= line_queue.pop_front();
     end else begin
       rx_line_valid <= 1'b0;
+      if (gap_left != 0) gap_left--;
     end
   end
 
@@ -276,7 +337,7 @@ module tb_plm_rx_core;
     position = PLM_OH_BITS + PLM_W * slot + PLM_W - 1;
     row = position / row_bits;
     column = position % row_bits;
-    return (longint'(frame) * BLOCK_BITS + row * PLM_N + column + offset) / PLM_W;
+    return (longint'(frame) * BLOCK_BITS + row * PLM_N + column + frame_offset(frame)) / PLM_W;
   endfunction
 
   // Check the received client stream
@@ -293,6 +354,10 @@ module tb_plm_rx_core;
   longint latency_min = 64'h7FFF_FFFF_FFFF;
   longint latency_max = 0;
   bit in_reset = 1'b0;
+  bit resync = 1'b0;
+  int last_frame = -1;
+  longint timed_word[$];
+  longint timed_edge[$];
 
   function automatic bit find_frame(int unsigned index, inout int unsigned found);
     for (int unsigned candidate = 0; candidate < frame_first.size(); candidate++) begin
@@ -333,6 +398,8 @@ module tb_plm_rx_core;
         if (!find_frame(expect_index, frame)) begin
           fail($sformatf("block starting with word %0d does not start a frame", expect_index));
         end
+        if (int'(frame) <= last_frame) fail($sformatf("frame %0d delivered again", frame));
+        last_frame = int'(frame);
       end
       if (expect_index >= sent.size() || data != sent[expect_index]) begin
         fail($sformatf("word %0d differs from the sent word", expect_index));
@@ -340,6 +407,8 @@ module tb_plm_rx_core;
 
       slot = expect_index - int'(frame_first[frame]);
       latency = edge_count - rx_word_edge[last_bit_word(frame, slot)];
+      timed_word.push_back(last_bit_word(frame, slot));
+      timed_edge.push_back(edge_count);
       if (verbose) begin
         $display("edge %0d: frame %0d slot %0d from line word %0d, latency %0d", edge_count, frame,
                  slot, last_bit_word(frame, slot), latency);
@@ -362,8 +431,43 @@ module tb_plm_rx_core;
             ));
       end
       if (!user) good_blocks++;
+      // Flagged blocks after a slip or loss stand for frames whose words are lost
+      if (user && resync) synced = 1'b0;
       block_words = 0;
     end
+  endfunction
+
+  // Find N and C such that every timed word leaves C cycles after the valid
+  // line word N words after the one carrying its last payload bit
+  function automatic void fit_latency();
+    int unsigned fits = 0;
+    longint first_cycles = 0;
+    for (longint words = 3000; words <= 3375; words++) begin
+      bit fit;
+      longint cycles;
+      fit = timed_word.size() != 0;
+      cycles = 0;
+      for (int unsigned index = 0; index < timed_word.size() && fit; index++) begin
+        if (timed_word[index] + words >= rx_word_edge.size()) begin
+          fit = 1'b0;
+        end else if (index == 0) begin
+          cycles = timed_edge[0] - rx_word_edge[timed_word[0]+words];
+        end else if (timed_edge[index] - rx_word_edge[timed_word[index]+words] != cycles) begin
+          fit = 1'b0;
+        end
+      end
+      if (fit) begin
+        if (fits == 0 || verbose) $display("latency fits N = %0d words, C = %0d cycles", words, cycles);
+        if (fits == 0) first_cycles = cycles;
+        fits++;
+        if (latency_words != 0 && (words != latency_words || cycles != latency_cycles))
+          fail($sformatf("latency fits N = %0d, C = %0d, expected N = %0d, C = %0d", words, cycles,
+                         latency_words, latency_cycles));
+      end
+    end
+    $display("latency form fits %0d values of N", fits);
+    if (fits == 0) fail("no N and C fit the latency of every timed word");
+    if (latency_words != 0 && fits == 0) fail("expected latency form not met");
   endfunction
 
   always @(posedge clk) begin
@@ -433,6 +537,7 @@ module tb_plm_rx_core;
     void'($value$plusargs("code=%d", code));
     void'($value$plusargs("offset=%d", offset));
     void'($value$plusargs("gap_percent=%d", gap_percent));
+    void'($value$plusargs("gap_burst=%d", gap_burst));
     void'($value$plusargs("client_percent=%d", client_percent));
     void'($value$plusargs("blocks=%d", blocks));
     void'($value$plusargs("reset_block=%d", reset_block));
@@ -444,6 +549,17 @@ module tb_plm_rx_core;
     void'($value$plusargs("ber_ppm=%d", ber_ppm));
     void'($value$plusargs("error_first=%d", error_first));
     void'($value$plusargs("burst_frame=%d", burst_frame));
+    void'($value$plusargs("edit_frame=%d", edit_frame));
+    void'($value$plusargs("edit_bits=%d", edit_bits));
+    void'($value$plusargs("edit2_frame=%d", edit2_frame));
+    void'($value$plusargs("edit2_bits=%d", edit2_bits));
+    void'($value$plusargs("blank_frame=%d", blank_frame));
+    void'($value$plusargs("slips=%d", slips));
+    void'($value$plusargs("latency_words=%d", latency_words));
+    void'($value$plusargs("latency_cycles=%d", latency_cycles));
+    resync = edit_frame != 0 || blank_frame != 0;
+    flagged = (reset_block != 0) ? 2 : 1;
+    void'($value$plusargs("flagged=%d", flagged));
     error_last = (blocks > 12) ? blocks - 12 : 0;
     void'($value$plusargs("error_last=%d", error_last));
     verbose = $test$plusargs("verbose");
@@ -454,6 +570,8 @@ module tb_plm_rx_core;
              (code == 1) ? 4 : 3, offset, gap_percent, client_percent, blocks, seed);
     $display("passes %0d, bit error rate %0d ppm in frames %0d to %0d, burst in frame %0d", passes,
              ber_ppm, error_first, error_last, burst_frame);
+    $display("edits of %0d bits in frame %0d and %0d bits in frame %0d, blanked frame %0d",
+             edit_bits, edit_frame, edit2_bits, edit2_frame, blank_frame);
 
     // Assert the reset with an edge before the first clock, so every flop and RAM
     // enable is cleared before the macros sample their ports
@@ -516,22 +634,26 @@ module tb_plm_rx_core;
     if (skipped_groups != 0) fail("groups skipped");
     // A bit that is flipped back later counts once in each counter, so only the
     // difference and the lower bounds are exact
-    if (longint'(corr_ones) < errors_to_one || longint'(corr_zeros) < errors_to_zero ||
-        longint'(corr_ones) - longint'(corr_zeros) != errors_to_one - errors_to_zero) begin
+    // Blocks taken across a loss are decoded before they are flushed, so the
+    // counters are checked on lines that keep lock only
+    if (!resync && (longint'(corr_ones) < errors_to_one || longint'(corr_zeros) < errors_to_zero ||
+        longint'(corr_ones) - longint'(corr_zeros) != errors_to_one - errors_to_zero)) begin
       fail("corrected-bit counters do not match the channel errors");
     end
     read_reg(PLM_REG_CNT_BAD_BLOCKS, data);
     if (data != bad_blocks)
       fail($sformatf("RX_CNT_BAD_BLOCKS %0d, testbench saw %0d", data, bad_blocks));
     read_reg(PLM_REG_CNT_SLIPS, data);
-    if (data != 0) fail("slips counted on a clean line");
+    if (data != slips) fail($sformatf("RX_CNT_SLIPS %0d, expected %0d", data, slips));
 
     $display("%0d good blocks, %0d flagged blocks (%0d after the first good word), %0d good words",
              good_blocks, bad_blocks, bad_after_sync, good_words);
     $display("latency %0d to %0d cycles from the line word with the last payload bit", latency_min,
              latency_max);
     if (good_blocks < 3) fail("fewer than 3 good blocks delivered");
-    if (bad_blocks != ((reset_block != 0) ? 2 : 1)) fail("unexpected number of flagged blocks");
+    if (bad_blocks != flagged)
+      fail($sformatf("%0d flagged blocks, expected %0d", bad_blocks, flagged));
+    fit_latency();
     // Gaps stretch the latency in cycles, so the limits hold on a continuous line only
     if (gap_percent == 0 && latency_max > LATENCY_LIMIT) fail("latency above 3375 cycles");
     if (gap_percent == 0 && latency_min != latency_max) begin

@@ -88,7 +88,7 @@ def write_stimulus(scenario, words, path):
 
 
 def parse_trace(path):
-    trace = {kind: [] for kind in "BWFLSDCRE"}
+    trace = {kind: [] for kind in "BWFLSDCREP"}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         fields = line.split()
         if not fields or fields[0] not in trace:
@@ -136,6 +136,9 @@ def check(scenario, bits, words, word_lines, trace):
     compare("aligned words", want_words, trace["W"], problems,
             lambda entry: f"edge {entry[0]} index {entry[1]} data {entry[2] & 0xFFFF:04x}...")
     compare("block info", want_infos, trace["F"], problems, str)
+    want_paces = [(edge_of[word + ref.LATENCY_WORDS] + 1,) for kind, word in events
+                  if kind == "pace" and word <= last_source]
+    compare("pace steps", want_paces, trace["P"], problems, str)
 
     # Event pulses
     decide = {"lock": 6, "loss": 6, "slip": 6, "disagree": 7}
@@ -170,6 +173,17 @@ def first_lock_start(blocks):
 
 def kinds(events, kind):
     return [word for name, word in events if name == kind]
+
+
+def late_word_slips(offset, shifts):
+    # A dropped bit moves the frame one bit earlier, an inserted one later
+    late = 0
+    for number, shift in enumerate(shifts):
+        before = offset - sum(shifts[:number])
+        after = before - shift
+        if after // ref.WORD > before // ref.WORD:
+            late += 1
+    return late
 
 
 def scenarios():
@@ -229,7 +243,8 @@ def scenarios():
     scenario.expect("lock at frame 2, loss at frame 12, relock at frame 15",
                     lambda blocks, events, starts=starts:
                     [block["start"] for block in blocks if block["marked"]] == [starts[2], starts[15]]
-                    and kinds(events, "loss") == [starts[12] // ref.WORD])
+                    and kinds(events, "loss") == [starts[12] // ref.WORD]
+                    and len(kinds(events, "pace")) == ref.TAIL_STEPS)
     found.append(scenario)
 
     # Alignment words at the mismatch limit and just past it
@@ -275,6 +290,9 @@ def scenarios():
                         len(kinds(events, "slip")) == len(slipped)
                         and kinds(events, "loss") == []
                         and first_lock_start(blocks) == starts[2])
+        scenario.expect("one pace step for each slip to a later line word",
+                        lambda blocks, events, offset=offset, shifts=shifts:
+                        len(kinds(events, "pace")) == late_word_slips(offset, shifts))
         found.append(scenario)
 
     # A copy that passes its CRC by accident

@@ -20,6 +20,7 @@ LOCK_FRAMES = 3
 LOSS_FRAMES = 4
 SLIP_RANGE = 8
 LATENCY_WORDS = 10
+TAIL_STEPS = 8
 T3, T4 = 0, 1
 INFO_BITS = {T3: 450, T4: 440}
 MAX_SLOTS = 421
@@ -189,7 +190,8 @@ class Schedule:
     def take(self, first, good, agreed, voted, count):
         """Returns the block code and whether the copies overrode the schedule."""
         countdown = voted["countdown"] if voted else 0
-        copy_switch_at = (count + countdown) % COUNT_MOD
+        announced_at = (count + countdown) % COUNT_MOD
+        copy_switch_at = (voted["count"] + countdown) % COUNT_MOD if voted else 0
         if first:
             self.current = voted["code"]
             self.next = voted["next_code"]
@@ -208,7 +210,7 @@ class Schedule:
                 self.current = scheduled
                 self.next = voted["next_code"]
                 self.pending = True
-                self.switch_at = copy_switch_at
+                self.switch_at = announced_at
                 return scheduled, False
             if not match:
                 self.current = voted["code"]
@@ -226,7 +228,10 @@ def reference(bits, word_count):
     """Blocks and events the framer must produce for a received stream.
 
     A frame is judged only when its decision falls inside the stimulus, that
-    is when its frame word plus eight is below word_count."""
+    is when its frame word plus eight is below word_count. A "pace" event names
+    a line word that steps delivery without an aligned word: the word between
+    a block and a slip block that starts one word late, and the words of the
+    tail after a loss of lock."""
     hits = find_hits(bits)
     last_frame_word = word_count - 8
     ordered = sorted(hits)
@@ -292,6 +297,8 @@ def reference(bits, word_count):
             target = near[0]
             code, disagree = schedule.take(False, True, target.agreed, target.voted, expect)
             events.append(("slip", frame_word))
+            if target.position // WORD == frame_word + 1:
+                events.append(("pace", frame_word))
             blocks.append(dict(start=target.position, frame_word=frame_word, count=expect, code=code,
                                marked=1, disagree=int(disagree), switch_seen=schedule.pending))
             if disagree:
@@ -303,6 +310,7 @@ def reference(bits, word_count):
             locked = False
             schedule.pending = False
             events.append(("loss", frame_word))
+            events += [("pace", frame_word + step) for step in range(TAIL_STEPS)]
             states.append((frame_word, schedule.current, False))
             hunt_from = frame_word + 1
             runs = {}

@@ -12,6 +12,7 @@ module tb_plm_rx_framer;
   logic [PLM_W-1:0] line_data;
   plm_rx_word_t word;
   plm_rx_info_t info;
+  logic pace;
   logic locked;
   plm_code_e code;
   logic switch_seen;
@@ -26,6 +27,7 @@ module tb_plm_rx_framer;
       .line_data_i  (line_data),
       .word_o       (word),
       .info_o       (info),
+      .pace_o       (pace),
       .locked_o     (locked),
       .code_o       (code),
       .switch_seen_o(switch_seen),
@@ -51,6 +53,7 @@ module tb_plm_rx_framer;
       $fdisplay(trace, "F %0d %0d %0d %0d %0d", edge_count, info.frame_count, info.code,
                 info.marked, info.copies_disagree);
     end
+    if (pace) $fdisplay(trace, "P %0d", edge_count);
     if (lock_change) $fdisplay(trace, "L %0d %0d", edge_count, locked);
     if (slip) $fdisplay(trace, "S %0d", edge_count);
     if (disagree) $fdisplay(trace, "D %0d", edge_count);
