@@ -7,8 +7,10 @@ rtl/rx/plm_rx_framer_pkg.sv
 rtl/rx/plm_wm_pkg.sv
 rtl/rx/plm_rx_core_pkg.sv
 rtl/rx/plm_rx_decode_pkg.sv
+rtl/common/plm_ram_pkg.sv
 rtl/common/plm_ram_sp.sv
 rtl/common/plm_ram_1r1w.sv
+rtl/common/plm_rst_gate.sv
 rtl/tx/plm_tx_fifo.sv
 rtl/tx/plm_tx_packer.sv
 rtl/tx/plm_tx_framer.sv

@@ -1,5 +1,7 @@
 // Two-port RAM wrapper
 
+`include "plm_assert.svh"
+
 module plm_ram_1r1w #(
     parameter int unsigned DEPTH = 128,
     parameter int unsigned WIDTH = 64,
@@ -14,64 +16,26 @@ module plm_ram_1r1w #(
     output logic [    WIDTH-1:0] read_data_o
 );
 
-`ifndef SYNTHESIS
-  // Behavioural model; a read of the address written in the same cycle returns the old word
-  logic [WIDTH-1:0] mem_q[DEPTH];
-
-  always_ff @(posedge clk_i) begin
-    if (write_en_i) begin
-      mem_q[write_addr_i] <= write_data_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_en_i) begin
-      read_data_o <= mem_q[read_addr_i];
-    end
-  end
-
-  initial begin
-    assert (DEPTH > 1)
-    else $fatal(1, "plm_ram_1r1w: DEPTH must exceed 1");
-  end
-  always_ff @(posedge clk_i) begin
-    if (write_en_i) assert (32'(write_addr_i) < DEPTH);
-    if (read_en_i) assert (32'(read_addr_i) < DEPTH);
-  end
-`else
-  // List the register file macros, area in square microns
-  localparam int unsigned MacroKinds = 3;
-  localparam int unsigned MacroDepth[MacroKinds] = '{128, 64, 32};
-  localparam int unsigned MacroWidth[MacroKinds] = '{64, 64, 46};
-  localparam int unsigned MacroArea[MacroKinds] = '{275, 229, 82};
-
-  function automatic int unsigned smallest_kind();
-    int unsigned best_kind = 0;
-    int unsigned best_area = '1;
-    for (int unsigned kind = 0; kind < MacroKinds; kind++) begin
-      int unsigned rows = (DEPTH + MacroDepth[kind] - 1) / MacroDepth[kind];
-      int unsigned columns = (WIDTH + MacroWidth[kind] - 1) / MacroWidth[kind];
-      if (rows * columns * MacroArea[kind] < best_area) begin
-        best_kind = kind;
-        best_area = rows * columns * MacroArea[kind];
-      end
-    end
-    return best_kind;
-  endfunction
-
-  // Use macros only when the flow supplies their libraries. Other synthesis reads, such as the
-  // elaboration check, have no macro declarations and keep every array in flops.
+  // Use macros only when the flow supplies their libraries
+  // Simulation and other synthesis reads, such as the elaboration check, have no macro
+  // declarations and keep every array in flops. The macro lists are imported here only, because
+  // the unit testbench file lists do not carry their package.
+`ifdef SYNTHESIS
 `ifdef PLM_RAM_MACROS
-  // Keep small arrays in flops
-  localparam int unsigned FlopBitsMax = 4096;
-  localparam bit UseMacros = DEPTH * WIDTH > FlopBitsMax;
+  import plm_ram_pkg::*;
+
+  localparam bit UseMacros = DEPTH * WIDTH > PLM_RAM_FLOP_BITS_MAX;
+`else
+  localparam bit UseMacros = 1'b0;
+`endif
 `else
   localparam bit UseMacros = 1'b0;
 `endif
 
-  if (!UseMacros) begin : g_flops
-    logic [WIDTH-1:0] mem_q[DEPTH];
+  // Behavioural model, a read of the address written in the same cycle returns the old word
+  logic [WIDTH-1:0] mem_q[DEPTH];
 
+  if (!UseMacros) begin : g_model
     always_ff @(posedge clk_i) begin
       if (write_en_i) begin
         mem_q[write_addr_i] <= write_data_i;
@@ -83,10 +47,14 @@ module plm_ram_1r1w #(
         read_data_o <= mem_q[read_addr_i];
       end
     end
-  end else begin : g_macros
-    localparam int unsigned Kind = smallest_kind();
-    localparam int unsigned TileDepth = MacroDepth[Kind];
-    localparam int unsigned TileWidth = MacroWidth[Kind];
+  end
+
+`ifdef SYNTHESIS
+`ifdef PLM_RAM_MACROS
+  if (UseMacros) begin : g_macros
+    localparam int unsigned Kind = plm_ram_smallest_kind(PLM_RAM_1R1W_MACROS, DEPTH, WIDTH);
+    localparam int unsigned TileDepth = PLM_RAM_1R1W_MACROS[Kind].depth;
+    localparam int unsigned TileWidth = PLM_RAM_1R1W_MACROS[Kind].width;
     localparam int unsigned TileAddrWidth = $clog2(TileDepth);
     localparam int unsigned Rows = (DEPTH + TileDepth - 1) / TileDepth;
     localparam int unsigned Columns = (WIDTH + TileWidth - 1) / TileWidth;
@@ -184,5 +152,10 @@ module plm_ram_1r1w #(
     assign read_data_o = read_data[read_row_q][WIDTH-1:0];
   end
 `endif
+`endif
+
+  `PLM_ASSERT_INIT(DepthAboveOne, DEPTH > 1)
+  `PLM_ASSERT(WriteAddrInRange, clk_i, 1'b1, write_en_i |-> 32'(write_addr_i) < DEPTH)
+  `PLM_ASSERT(ReadAddrInRange, clk_i, 1'b1, read_en_i |-> 32'(read_addr_i) < DEPTH)
 
 endmodule

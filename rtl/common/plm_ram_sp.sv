@@ -1,5 +1,7 @@
 // Single-port RAM wrapper
 
+`include "plm_assert.svh"
+
 module plm_ram_sp #(
     parameter int unsigned DEPTH = 256,
     parameter int unsigned WIDTH = 256,
@@ -13,63 +15,26 @@ module plm_ram_sp #(
     output logic [    WIDTH-1:0] read_data_o
 );
 
-`ifndef SYNTHESIS
-  // Behavioural model, one access a cycle, read data one cycle later
-  logic [WIDTH-1:0] mem_q[DEPTH];
-
-  always_ff @(posedge clk_i) begin
-    if (enable_i && write_i) begin
-      mem_q[addr_i] <= write_data_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (enable_i && !write_i) begin
-      read_data_o <= mem_q[addr_i];
-    end
-  end
-
-  initial begin
-    assert (DEPTH > 1)
-    else $fatal(1, "plm_ram_sp: DEPTH must exceed 1");
-  end
-  always_ff @(posedge clk_i) begin
-    if (enable_i) assert (32'(addr_i) < DEPTH);
-  end
-`else
-  // List the single-port macros, area in square microns
-  localparam int unsigned MacroKinds = 5;
-  localparam int unsigned MacroDepth[MacroKinds] = '{256, 64, 2048, 256, 128};
-  localparam int unsigned MacroWidth[MacroKinds] = '{256, 256, 39, 32, 64};
-  localparam int unsigned MacroArea[MacroKinds] = '{2752, 1517, 3354, 344, 344};
-
-  function automatic int unsigned smallest_kind();
-    int unsigned best_kind = 0;
-    int unsigned best_area = '1;
-    for (int unsigned kind = 0; kind < MacroKinds; kind++) begin
-      int unsigned rows = (DEPTH + MacroDepth[kind] - 1) / MacroDepth[kind];
-      int unsigned columns = (WIDTH + MacroWidth[kind] - 1) / MacroWidth[kind];
-      if (rows * columns * MacroArea[kind] < best_area) begin
-        best_kind = kind;
-        best_area = rows * columns * MacroArea[kind];
-      end
-    end
-    return best_kind;
-  endfunction
-
-  // Use macros only when the flow supplies their libraries. Other synthesis reads, such as the
-  // elaboration check, have no macro declarations and keep every array in flops.
+  // Use macros only when the flow supplies their libraries
+  // Simulation and other synthesis reads, such as the elaboration check, have no macro
+  // declarations and keep every array in flops. The macro lists are imported here only, because
+  // the unit testbench file lists do not carry their package.
+`ifdef SYNTHESIS
 `ifdef PLM_RAM_MACROS
-  // Keep small arrays in flops
-  localparam int unsigned FlopBitsMax = 4096;
-  localparam bit UseMacros = DEPTH * WIDTH > FlopBitsMax;
+  import plm_ram_pkg::*;
+
+  localparam bit UseMacros = DEPTH * WIDTH > PLM_RAM_FLOP_BITS_MAX;
+`else
+  localparam bit UseMacros = 1'b0;
+`endif
 `else
   localparam bit UseMacros = 1'b0;
 `endif
 
-  if (!UseMacros) begin : g_flops
-    logic [WIDTH-1:0] mem_q[DEPTH];
+  // Behavioural model, one access a cycle, read data one cycle later
+  logic [WIDTH-1:0] mem_q[DEPTH];
 
+  if (!UseMacros) begin : g_model
     always_ff @(posedge clk_i) begin
       if (enable_i && write_i) begin
         mem_q[addr_i] <= write_data_i;
@@ -81,10 +46,14 @@ module plm_ram_sp #(
         read_data_o <= mem_q[addr_i];
       end
     end
-  end else begin : g_macros
-    localparam int unsigned Kind = smallest_kind();
-    localparam int unsigned TileDepth = MacroDepth[Kind];
-    localparam int unsigned TileWidth = MacroWidth[Kind];
+  end
+
+`ifdef SYNTHESIS
+`ifdef PLM_RAM_MACROS
+  if (UseMacros) begin : g_macros
+    localparam int unsigned Kind = plm_ram_smallest_kind(PLM_RAM_SP_MACROS, DEPTH, WIDTH);
+    localparam int unsigned TileDepth = PLM_RAM_SP_MACROS[Kind].depth;
+    localparam int unsigned TileWidth = PLM_RAM_SP_MACROS[Kind].width;
     localparam int unsigned TileAddrWidth = $clog2(TileDepth);
     localparam int unsigned Rows = (DEPTH + TileDepth - 1) / TileDepth;
     localparam int unsigned Columns = (WIDTH + TileWidth - 1) / TileWidth;
@@ -185,5 +154,9 @@ module plm_ram_sp #(
     assign read_data_o = read_data[read_row_q][WIDTH-1:0];
   end
 `endif
+`endif
+
+  `PLM_ASSERT_INIT(DepthAboveOne, DEPTH > 1)
+  `PLM_ASSERT(AddrInRange, clk_i, 1'b1, enable_i |-> 32'(addr_i) < DEPTH)
 
 endmodule

@@ -26,11 +26,13 @@ package plm_bch_pkg;
   typedef logic [1:0][PLM_M-1:0] solvable_check_t;
 
   // Tables indexed by a field element
-  typedef gf_t gf_table_t[GF_SIZE];
-  typedef logic gf_flags_t[GF_SIZE];
-  typedef logic [PLM_POS_W-1:0] position_table_t[GF_SIZE];
-  typedef gf_matrix_t matrix_table_t[GF_SIZE];
-  typedef solvable_check_t check_table_t[GF_SIZE];
+  // They are packed so that synthesis builds each lookup as logic. An unpacked table becomes a
+  // read-only memory, which the flow's memory check refuses.
+  typedef gf_t [GF_SIZE-1:0] gf_table_t;
+  typedef logic [GF_SIZE-1:0] gf_flags_t;
+  typedef logic [GF_SIZE-1:0][PLM_POS_W-1:0] position_table_t;
+  typedef gf_matrix_t [GF_SIZE-1:0] matrix_table_t;
+  typedef solvable_check_t [GF_SIZE-1:0] check_table_t;
 
   // Locator shapes
   typedef enum logic [2:0] {

@@ -109,27 +109,46 @@ module plm_corr_router
     return lhs_block == rhs_block && lhs_halfrow == rhs_halfrow;
   endfunction
 
+  // Count ones in a balanced adder tree
+  function automatic rank_t count_ones(logic [Candidates-1:0] bits);
+    logic [Candidates-1:0][RankW:0] sums;
+    for (int unsigned index = 0; index < Candidates; index++) begin
+      sums[index] = (RankW + 1)'(bits[index]);
+    end
+    for (int unsigned width = Candidates / 2; width >= 1; width = width / 2) begin
+      for (int unsigned index = 0; index < width; index++) begin
+        sums[index] = sums[2*index] + sums[2*index+1];
+      end
+    end
+    return rank_t'(sums[0]);
+  endfunction
+
   // Merge updates per codeword and rank the codewords within their bank
-  // The ranks are worked out ahead of the stage register so that the shared enable only sees
-  // registered hand-over counts.
+  // The first valid candidate of an entry leads it. A leader's rank is the number of leaders
+  // ahead of it in its bank, and every candidate takes the rank of its one leader. The ranks
+  // are worked out ahead of the stage register so that the shared enable only sees registered
+  // hand-over counts.
   logic [Candidates-1:0] update_leader;
   rank_t leader_bank_rank[Candidates];
   rank_t update_rank[Candidates];
 
   always_comb begin
+    logic [Candidates-1:0] ahead;
     for (int unsigned index = 0; index < Candidates; index++) begin
       update_leader[index] = derived[index].valid;
-      leader_bank_rank[index] = '0;
       for (int unsigned earlier = 0; earlier < index; earlier++) begin
         if (derived[earlier].valid && same_entry(
                 derived[earlier].bank, derived[earlier].key, derived[index].bank, derived[index].key
-            )) begin
+            ))
           update_leader[index] = 1'b0;
-        end
-        if (update_leader[earlier] && derived[earlier].bank == derived[index].bank) begin
-          leader_bank_rank[index] = leader_bank_rank[index] + 1'b1;
-        end
       end
+    end
+    for (int unsigned index = 0; index < Candidates; index++) begin
+      ahead = '0;
+      for (int unsigned earlier = 0; earlier < index; earlier++) begin
+        ahead[earlier] = update_leader[earlier] && derived[earlier].bank == derived[index].bank;
+      end
+      leader_bank_rank[index] = count_ones(ahead);
     end
     for (int unsigned index = 0; index < Candidates; index++) begin
       update_rank[index] = '0;
@@ -137,7 +156,7 @@ module plm_corr_router
         if (update_leader[earlier] && same_entry(
                 derived[earlier].bank, derived[earlier].key, derived[index].bank, derived[index].key
             )) begin
-          update_rank[index] = leader_bank_rank[earlier];
+          update_rank[index] = update_rank[index] | leader_bank_rank[earlier];
         end
       end
     end
@@ -149,8 +168,7 @@ module plm_corr_router
   rank_t flip_rank[Candidates];
 
   always_comb begin
-    rank_t leaders;
-    leaders = '0;
+    logic [Candidates-1:0] ahead;
     for (int unsigned index = 0; index < Candidates; index++) begin
       flip_leader[index] = derived[index].valid;
       for (int unsigned earlier = 0; earlier < index; earlier++) begin
@@ -159,12 +177,16 @@ module plm_corr_router
                 derived[earlier].halfrow,
                 derived[index].block,
                 derived[index].halfrow
-            )) begin
+            ))
           flip_leader[index] = 1'b0;
-        end
       end
-      leader_rank[index] = leaders;
-      if (flip_leader[index]) leaders = leaders + 1'b1;
+    end
+    for (int unsigned index = 0; index < Candidates; index++) begin
+      ahead = '0;
+      for (int unsigned earlier = 0; earlier < index; earlier++) begin
+        ahead[earlier] = flip_leader[earlier];
+      end
+      leader_rank[index] = count_ones(ahead);
     end
     for (int unsigned index = 0; index < Candidates; index++) begin
       flip_rank[index] = '0;
@@ -175,7 +197,7 @@ module plm_corr_router
                 derived[index].block,
                 derived[index].halfrow
             )) begin
-          flip_rank[index] = leader_rank[earlier];
+          flip_rank[index] = flip_rank[index] | leader_rank[earlier];
         end
       end
     end
@@ -185,6 +207,7 @@ module plm_corr_router
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned LaneW = $clog2(FLIP_LANES);
   localparam int unsigned StepW = RankW - SlotW;
+  localparam int unsigned Steps = 1 << StepW;
   typedef logic [StepW-1:0] step_t;
 
   function automatic step_t update_step(rank_t rank);
@@ -195,20 +218,33 @@ module plm_corr_router
     return step_t'(rank >> LaneW);
   endfunction
 
+  // Find the steps from the leaders alone, whose ranks cover every candidate
+  // Each count is tested against every threshold at once rather than through a chain of maximum
+  // stages.
+  logic [Steps-1:1] update_reached;
+  logic [Steps-1:1] flip_reached;
   step_t update_steps;
   step_t flip_steps;
   step_t last_step;
 
   always_comb begin
+    update_reached = '0;
+    flip_reached   = '0;
+    for (int unsigned step = 1; step < Steps; step++) begin
+      for (int unsigned index = 0; index < Candidates; index++) begin
+        if (update_leader[index] && 32'(update_step(leader_bank_rank[index])) >= step) begin
+          update_reached[step] = 1'b1;
+        end
+        if (flip_leader[index] && 32'(flip_step(leader_rank[index])) >= step) begin
+          flip_reached[step] = 1'b1;
+        end
+      end
+    end
     update_steps = '0;
     flip_steps   = '0;
-    for (int unsigned index = 0; index < Candidates; index++) begin
-      if (derived[index].valid && update_step(update_rank[index]) > update_steps) begin
-        update_steps = update_step(update_rank[index]);
-      end
-      if (derived[index].valid && flip_step(flip_rank[index]) > flip_steps) begin
-        flip_steps = flip_step(flip_rank[index]);
-      end
+    for (int unsigned step = 1; step < Steps; step++) begin
+      if (update_reached[step]) update_steps = step_t'(step);
+      if (flip_reached[step]) flip_steps = step_t'(step);
     end
     last_step = update_steps > flip_steps ? update_steps : flip_steps;
   end
@@ -262,6 +298,8 @@ module plm_corr_router
   assign enable_o = load && !(stage_valid_q && step_q != last_step_q);
 
   // Fill the router register and the flip lanes from the stage
+  // Candidates of one rank share their entry or half-row, so their fields are OR-ed rather
+  // than picked in order.
   plm_bank_op_t register_d[Banks][Slots];
   plm_flip_t flip_d[FLIP_LANES];
 
@@ -273,7 +311,7 @@ module plm_corr_router
           if (update_select[index] && stage_q[index].bank == bank_t'(bank) &&
               stage_update_rank_q[index][SlotW-1:0] == SlotW'(slot)) begin
             register_d[bank][slot].valid = 1'b1;
-            register_d[bank][slot].key   = stage_q[index].key;
+            register_d[bank][slot].key   = register_d[bank][slot].key | stage_q[index].key;
             register_d[bank][slot].value = register_d[bank][slot].value ^ stage_q[index].delta;
           end
         end
@@ -284,8 +322,8 @@ module plm_corr_router
       for (int unsigned index = 0; index < Candidates; index++) begin
         if (flip_select[index] && stage_flip_rank_q[index][LaneW-1:0] == LaneW'(lane)) begin
           flip_d[lane].valid = 1'b1;
-          flip_d[lane].block = stage_q[index].block;
-          flip_d[lane].halfrow = stage_q[index].halfrow;
+          flip_d[lane].block = flip_d[lane].block | stage_q[index].block;
+          flip_d[lane].halfrow = flip_d[lane].halfrow | stage_q[index].halfrow;
           flip_d[lane].mask[stage_q[index].bit_index] = 1'b1;
         end
       end

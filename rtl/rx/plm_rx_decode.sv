@@ -174,14 +174,26 @@ module plm_rx_decode
   // Decode eight codewords a cycle
   logic [PLM_NDEC-1:0] dec_valid;
   plm_code_e dec_code[PLM_NDEC];
-  logic [TagW-1:0] dec_tag[PLM_NDEC];
   plm_dec_result_t dec_result[PLM_NDEC];
   plm_syn_t dec_issue[PLM_NDEC];
   plm_group_info_t dec_info;
 
   for (genvar lane = 0; lane < PLM_NDEC; lane++) begin : g_dec
+    // Carry the group facts on lane 0 only, beside the syndromes of every lane
+    localparam int unsigned LaneTagW = lane == 0 ? TagW : SynBits;
+
+    logic [LaneTagW-1:0] tag_in;
+    logic [LaneTagW-1:0] tag_out;
+
+    if (lane == 0) begin : g_info
+      assign tag_in   = {fifo_q[0].info, fifo_q[0].data[lane]};
+      assign dec_info = tag_out[TagW-1:SynBits];
+    end else begin : g_syn
+      assign tag_in = fifo_q[0].data[lane];
+    end
+
     plm_bch_dec #(
-        .TAG_W(TagW)
+        .TAG_W(LaneTagW)
     ) u_dec (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
@@ -189,17 +201,18 @@ module plm_rx_decode
         .valid_i (fifo_count_q != '0),
         .code_i  (fifo_q[0].info.code),
         .syn_i   (fifo_q[0].data[lane]),
-        .tag_i   ({fifo_q[0].info, fifo_q[0].data[lane]}),
+        .tag_i   (tag_in),
         .valid_o (dec_valid[lane]),
         .code_o  (dec_code[lane]),
-        .tag_o   (dec_tag[lane]),
+        .tag_o   (tag_out),
         .result_o(dec_result[lane])
     );
 
-    assign dec_issue[lane] = dec_tag[lane][SynBits-1:0];
-  end
+    assign dec_issue[lane] = tag_out[SynBits-1:0];
 
-  assign dec_info = dec_tag[0][TagW-1:SynBits];
+    `PLM_ASSERT(LaneInStep, clk_i, rst_ni, dec_valid[lane] == dec_valid[0])
+    `PLM_ASSERT(LaneCode, clk_i, rst_ni, dec_valid[lane] |-> dec_code[lane] == dec_info.code)
+  end
 
   // Route corrections to the store and the window memory
   plm_flip_t flip[FLIP_LANES];
@@ -251,19 +264,8 @@ module plm_rx_decode
   assign idle = drained && flips_empty && store_idle;
   assign freeze_o = !enable;
 
-  // Only lane 0 carries the group facts, the codes of all lanes match them
-  logic unused_tags;
-  always_comb begin
-    unused_tags = 1'b0;
-    for (int unsigned lane = 1; lane < PLM_NDEC; lane++) begin
-      unused_tags = unused_tags ^ (^dec_tag[lane][TagW-1:SynBits]) ^ dec_valid[lane];
-    end
-    for (int unsigned lane = 0; lane < PLM_NDEC; lane++) unused_tags = unused_tags ^ dec_code[lane];
-  end
-
   `PLM_ASSERT(FifoNeverOverflows, clk_i, rst_ni, fifo_count_q <= 2'd2)
   `PLM_ASSERT(FifoRoomForRead, clk_i, rst_ni, read_valid_q |-> fifo_count_q < 2'd2 || fifo_pop)
-  `PLM_ASSERT(LanesInStep, clk_i, rst_ni, dec_valid == '0 || dec_valid == '1)
   `PLM_ASSERT(InflightBounded, clk_i, rst_ni, 32'(inflight_q) <= IssueToRegister + 1)
   `PLM_ASSERT(RouterStageCounted, clk_i, rst_ni, router_stage_valid |-> inflight_q != '0)
   `PLM_ASSERT(DepartingAfterBoundary, clk_i, rst_ni, boundary_i |-> ##3 departing_valid_o)

@@ -70,7 +70,12 @@ module plm_fec_top
   // glitch and its release is synchronous to clk_i.
   logic tx_rst_n;
 
-  assign tx_rst_n = rst_ni && !tx_reset;
+  plm_rst_gate u_tx_rst_gate (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .hold_i(tx_reset),
+      .rst_no(tx_rst_n)
+  );
 
   // Frame and encode
   plm_tx_row_t tx_rows[PLM_TX_ROW_LANES];
@@ -98,7 +103,12 @@ module plm_fec_top
   // Combine the receive reset
   logic rx_rst_n;
 
-  assign rx_rst_n = rst_ni && !rx_reset;
+  plm_rst_gate u_rx_rst_gate (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .hold_i(rx_reset),
+      .rst_no(rx_rst_n)
+  );
 
   // Deframe and deliver
   logic rx_client_tvalid;
