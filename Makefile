@@ -29,6 +29,7 @@ lint:
 elab:
 	@mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	$(PYTHON) syn/check_undriven.py $(BUILD)/elab/buffers.il
 
 test:
 	$(PYTHON) dv/run_tests.py --no-checks

@@ -2,10 +2,12 @@
 # Test runner
 
 import argparse
-import concurrent.futures
+import json
 import os
 import pathlib
+import re
 import shlex
+import signal
 import subprocess
 import sys
 import threading
@@ -14,12 +16,39 @@ import zlib
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 # PLM_BUILD moves the work folders, so that several checkouts can share one tree
-BUILD = ROOT / os.environ.get("PLM_BUILD", "build") / "test"
+BUILD_ROOT = ROOT / os.environ.get("PLM_BUILD", "build")
+BUILD = BUILD_ROOT / "test"
+TIMES = BUILD / "times.json"
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "--x-assign", "unique", "--x-initial", "unique", "-O2", "-j", "2",
+    "--x-assign", "unique", "--x-initial", "unique", "-O2",
     "-CFLAGS", "-O1",
 ]
+# Compile each generated file on its own, so that the compiler cache reuses every file a
+# planted fault leaves unchanged
+OUTPUT_GROUPS = ["--output-groups", "0"]
+
+# Estimated seconds of one CPU for work that has no recorded time yet
+DEFAULT_COST = {"build": 300, "sv": 60, "svpy": 90, "py": 30, "cmd": 300}
+CMD_COST = {"mutants": 1800, "elab": 300, "lint": 120}
+
+
+PRINT_LOCK = threading.Lock()
+
+
+def say(text):
+    # Print whole lines from the worker threads
+    with PRINT_LOCK:
+        sys.stdout.write(text + "\n")
+        sys.stdout.flush()
+
+
+def usable_cores():
+    # Honour taskset and container limits
+    try:
+        return max(1, len(os.sched_getaffinity(0)))
+    except AttributeError:
+        return max(1, os.cpu_count() or 1)
 
 
 def read_lists(selected, folder):
@@ -51,36 +80,91 @@ def known_failures():
     return known
 
 
-def run(cmd, log, timeout, cwd=ROOT):
+def tool_environment():
+    # Share one compiler cache across the run and the mutant copies
+    env = dict(os.environ)
+    if subprocess.run(["sh", "-c", "command -v ccache"], stdout=subprocess.DEVNULL).returncode == 0:
+        env.setdefault("OBJCACHE", "ccache")
+        env.setdefault("CCACHE_DIR", str(BUILD_ROOT / "ccache"))
+        env.setdefault("CCACHE_MAXSIZE", "8G")
+        env.setdefault("CCACHE_NOHASHDIR", "1")
+        env.setdefault("CCACHE_BASEDIR", str(ROOT))
+        # Verilator includes a precompiled header in every file, which ccache accepts only so
+        env.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+    return env
+
+
+ENV = tool_environment()
+
+
+def run(cmd, log, timeout, cwd=ROOT, env=None):
     # Run one command and keep its output in a log
+    # The command gets its own process group, so that a time-out also ends the tools it started.
     with open(log, "w") as handle:
+        process = subprocess.Popen(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, env=env or ENV,
+                                   start_new_session=True)
         try:
-            result = subprocess.run(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
-            return result.returncode
+            return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            for kill_signal in (signal.SIGTERM, signal.SIGKILL):
+                try:
+                    os.killpg(process.pid, kill_signal)
+                    process.wait(timeout=10)
+                    break
+                except ProcessLookupError:
+                    break
+                except subprocess.TimeoutExpired:
+                    continue
             handle.write(f"\nTIMEOUT after {timeout} s\n")
             return 124
 
 
-BUILD_LOCKS = {}
-BUILD_RESULTS = {}
-BUILD_GUARD = threading.Lock()
+def in_build(argument):
+    # Move generated stimulus below PLM_BUILD, where the simulations look for it
+    if argument.startswith("build/"):
+        return str(BUILD_ROOT / argument[len("build/"):])
+    return argument
 
 
-def build_sv(filelist, top, timeout):
-    # Build each file list and top once per run, shared by every test that uses it
-    key = filelist.replace("/", "_").replace(".", "_") + "__" + top
-    with BUILD_GUARD:
-        lock = BUILD_LOCKS.setdefault(key, threading.Lock())
-    with lock:
-        if key not in BUILD_RESULTS:
-            out = BUILD / "_build" / key
-            out.mkdir(parents=True, exist_ok=True)
-            build_cmd = ["verilator", *VERILATOR_FLAGS, "-f", str(ROOT / filelist), "--top-module", top,
-                         "-Mdir", str(out / "obj"), "-o", "sim", "+incdir+" + str(ROOT / "rtl" / "common")]
-            code = run(build_cmd, out / "build.log", timeout)
-            BUILD_RESULTS[key] = (code == 0, out)
-        return BUILD_RESULTS[key]
+def stimulus_paths(args):
+    # Folders and files a generator writes, named relative to the build folder
+    return [argument[len("build/"):] for argument in args if argument.startswith("build/")]
+
+
+def uses_path(args, path):
+    pattern = re.compile(r"(^|/|=)" + re.escape(path) + r"(/|$)")
+    return any(pattern.search(argument) for argument in args)
+
+
+class Task:
+    def __init__(self, key, kind, label, cost):
+        self.key = key
+        self.kind = kind
+        self.label = label
+        self.cost = cost
+        self.needs = []
+        self.users = []
+        self.rank = 0.0
+        self.ok = None
+        self.detail = ""
+        self.status = ""
+
+
+def build_key(filelist, top):
+    return filelist.replace("/", "_").replace(".", "_") + "__" + top
+
+
+def build_sv(filelist, top, timeout, jobs):
+    # Build one file list and top, shared by every test that uses it
+    out = BUILD / "_build" / build_key(filelist, top)
+    out.mkdir(parents=True, exist_ok=True)
+    build_cmd = ["verilator", *VERILATOR_FLAGS, *OUTPUT_GROUPS, "-j", str(jobs),
+                 "-f", str(ROOT / filelist), "--top-module", top,
+                 "-Mdir", str(out / "obj"), "-o", "sim", "+incdir+" + str(ROOT / "rtl" / "common")]
+    code = run(build_cmd, out / "build.log", timeout)
+    if code == 0:
+        return True, ""
+    return False, "build failed, see " + str((out / "build.log").relative_to(ROOT))
 
 
 def run_sv(name, args, timeout):
@@ -88,9 +172,7 @@ def run_sv(name, args, timeout):
     plusargs = args[2:]
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
-    built, build_dir = build_sv(filelist, top, timeout)
-    if not built:
-        return False, "build failed, see " + str((build_dir / "build.log").relative_to(ROOT))
+    build_dir = BUILD / "_build" / build_key(filelist, top)
     # Start from random initial state, seeded by the test name so reruns match
     init_seed = zlib.crc32(name.encode()) % 100000 + 1
     sim_cmd = [str(build_dir / "obj" / "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{init_seed}", *plusargs]
@@ -113,32 +195,93 @@ def run_svpy(name, args, timeout):
     return passed, "" if passed else "see " + str((out / "check.log").relative_to(ROOT))
 
 
-def run_cmd(name, args, timeout):
-    # Run a make target or other command as one check
+def run_cmd(name, args, timeout, jobs):
+    # Run a make target or other command as one check, telling it the cores it may use
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
-    code = run(args, out / "run.log", timeout)
+    env = dict(ENV, PLM_JOBS=str(jobs))
+    code = run(args, out / "run.log", timeout, env=env)
     return code == 0, "" if code == 0 else "see " + str((out / "run.log").relative_to(ROOT))
 
 
 def run_py(name, args, timeout):
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
-    code = run([sys.executable, str(ROOT / args[0]), *args[1:]], out / "run.log", timeout)
+    code = run([sys.executable, str(ROOT / args[0]), *[in_build(argument) for argument in args[1:]]],
+               out / "run.log", timeout)
     text = (out / "run.log").read_text(errors="replace")
     passed = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
     return passed, "" if passed else "see " + str((out / "run.log").relative_to(ROOT))
 
 
+def load_times():
+    try:
+        return json.loads(TIMES.read_text())
+    except (OSError, ValueError):
+        return {}
+
+
+def plan(tests, times, jobs):
+    # Turn the list lines into tasks with their builds and stimulus generators
+    tasks = {}
+    order = []
+    generators = {}
+    for kind, name, args, source in tests:
+        key = "test:" + name
+        if key in tasks:
+            key += f"#{len(order)}"
+        cost = times.get(key, CMD_COST.get(name, DEFAULT_COST.get(kind, 60)) if kind == "cmd"
+                         else DEFAULT_COST.get(kind, 60))
+        task = Task(key, kind, name, cost)
+        task.args = args
+        task.source = source
+        tasks[key] = task
+        order.append(task)
+        if kind in ("sv", "svpy") and len(args) >= 2:
+            build = "build:" + build_key(args[0], args[1])
+            if build not in tasks:
+                builder = Task(build, "build", f"{args[1]} from {args[0]}", times.get(build, DEFAULT_COST["build"]))
+                builder.args = args[:2]
+                tasks[build] = builder
+                order.append(builder)
+            task.needs.append(tasks[build])
+        # A later test of the same list that reads a generator's output waits for it
+        for path, generator in generators.get(source, []):
+            if uses_path(args, path):
+                task.needs.append(generator)
+        if kind == "py":
+            for path in stimulus_paths(args):
+                generators.setdefault(source, []).append((path, task))
+    for task in order:
+        for need in task.needs:
+            need.users.append(task)
+
+    # Rank by the work that waits behind each task, longest first
+    def rank(task):
+        if task.rank:
+            return task.rank
+        behind = [rank(user) for user in task.users]
+        spread = sum(user.cost for user in task.users) / jobs
+        task.rank = task.cost + max([spread, *behind]) if behind else task.cost
+        return task.rank
+
+    for task in order:
+        rank(task)
+    return order
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("names", nargs="*", help="run only tests whose name starts with one of these")
-    parser.add_argument("--timeout", type=int, default=3000)
-    parser.add_argument("--jobs", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)),
-                        help="list files run side by side")
+    parser.add_argument("--timeout", type=int, default=3000, help="limit of one test in s")
+    parser.add_argument("--long-timeout", type=int, default=6600,
+                        help="limit of a build or a cmd entry in s, which may hold many tests")
+    parser.add_argument("--jobs", type=int, default=usable_cores(),
+                        help="tasks run side by side, by default the cores this process may use")
     parser.add_argument("--lists", default="dv/lists", help="folder of list files, relative to the repository")
     parser.add_argument("--no-checks", action="store_true", help="leave out the cmd entries (lint, elab)")
     options = parser.parse_args()
+    jobs = max(1, options.jobs)
 
     tests = read_lists(options.names, options.lists)
     if options.no_checks:
@@ -148,44 +291,89 @@ def main():
         print("no tests selected")
         print("0 passed, 1 failed")
         return 1
+    BUILD.mkdir(parents=True, exist_ok=True)
+    times = load_times()
+    tasks = plan(tests, times, jobs)
+    say(f"running {len(tests)} tests with {jobs} jobs")
 
-    # Run the list files side by side, the tests of one list in order
-    groups = {}
-    for test in tests:
-        groups.setdefault(test[3], []).append(test)
-
-    def run_group(group):
-        results = []
-        for kind, name, args, source in group:
-            start = time.time()
-            print(f"running {name} ({source})", flush=True)
-            runner = {"sv": run_sv, "svpy": run_svpy, "py": run_py, "cmd": run_cmd}.get(kind)
-            if runner is None:
-                ok, detail = False, f"unknown test kind {kind}"
-            else:
-                ok, detail = runner(name, args, options.timeout)
-            seconds = time.time() - start
-            if ok:
-                status = "PASS"
-            elif name in known:
-                status = "KNOWN FAIL (" + known[name] + ")"
-            else:
-                status = "FAIL"
-            print(f"  {status} {name} {seconds:.0f} s {detail}", flush=True)
-            results.append(status)
-        return results
-
+    # Hand out the cores, the highest ranked ready task first
+    guard = threading.Condition()
+    waiting = list(tasks)
+    state = {"free": jobs}
     passed = failed = expected = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        for results in pool.map(run_group, groups.values()):
-            for status in results:
-                if status == "PASS":
-                    passed += 1
-                elif status == "FAIL":
-                    failed += 1
-                else:
-                    expected += 1
 
+    def weight(task):
+        # Let builds and the mutant runs use more than one core where there are several
+        if task.kind == "build":
+            return min(jobs, 4)
+        if task.kind == "cmd" and task.label == "mutants":
+            return max(1, jobs // 2)
+        return 1
+
+    def execute(task, cores):
+        nonlocal passed, failed, expected
+        start = time.time()
+        failed_need = next((need for need in task.needs if not need.ok), None)
+        if task.kind == "build":
+            say(f"building {task.label}")
+            ok, detail = build_sv(task.args[0], task.args[1], options.long_timeout, cores)
+        elif failed_need is not None:
+            say(f"running {task.label} ({task.source})")
+            if failed_need.kind == "build":
+                ok, detail = False, failed_need.detail
+            else:
+                ok, detail = False, f"setup test {failed_need.label} failed"
+        else:
+            say(f"running {task.label} ({task.source})")
+            runners = {"sv": run_sv, "svpy": run_svpy, "py": run_py}
+            if task.kind == "cmd":
+                ok, detail = run_cmd(task.label, task.args, options.long_timeout, cores)
+            elif task.kind in runners:
+                ok, detail = runners[task.kind](task.label, task.args, options.timeout)
+            else:
+                ok, detail = False, f"unknown test kind {task.kind}"
+        seconds = time.time() - start
+        with guard:
+            task.ok, task.detail = ok, detail
+            if ok:
+                times[task.key] = round(seconds * cores, 1)
+            if task.kind == "build":
+                say(f"  {'built' if ok else 'build FAILED for'} {task.label} in {seconds:.0f} s {detail}")
+            else:
+                if ok:
+                    status = "PASS"
+                    passed += 1
+                elif task.label in known:
+                    status = "KNOWN FAIL (" + known[task.label] + ")"
+                    expected += 1
+                else:
+                    status = "FAIL"
+                    failed += 1
+                say(f"  {status} {task.label} {seconds:.0f} s {detail}")
+            state["free"] += cores
+            guard.notify_all()
+
+    threads = []
+    with guard:
+        while waiting:
+            ready = [task for task in waiting if all(need.ok is not None for need in task.needs)]
+            if not ready or state["free"] == 0:
+                guard.wait()
+                continue
+            task = max(ready, key=lambda candidate: candidate.rank)
+            waiting.remove(task)
+            cores = min(weight(task), state["free"])
+            state["free"] -= cores
+            thread = threading.Thread(target=execute, args=(task, cores), daemon=True)
+            thread.start()
+            threads.append(thread)
+    for thread in threads:
+        thread.join()
+
+    try:
+        TIMES.write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
+    except OSError:
+        pass
     if expected:
         print(f"{expected} known failures listed in dv/lists/known_failures.txt")
     print(f"{passed} passed, {failed} failed")

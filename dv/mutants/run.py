@@ -176,13 +176,20 @@ def apply_mutant(row, copy):
     return number, note, diff
 
 
+def copy_environment():
+    # Keep the copies' work below their own build folder and share the compiler cache
+    env = dict(os.environ, PLM_BUILD="build")
+    env.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
+    return env
+
+
 def run_copy(copy, jobs, timeout):
     # Run the test runner inside the copy, killing its process group at the wall-clock limit
     command = [sys.executable, "dv/run_tests.py", "--jobs", str(jobs), "--timeout", str(timeout)]
     log = copy / "mutant_run.log"
     with open(log, "w") as handle:
         process = subprocess.Popen(command, cwd=copy, stdout=handle, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+                                   start_new_session=True, env=copy_environment())
         try:
             process.wait(timeout=timeout)
             timed_out = False
@@ -243,6 +250,31 @@ def judge(copy, tests, timed_out, results):
     return "UNDECIDED", f"{final} failed without a check, assertion or watchdog message"
 
 
+def stimulus_paths(entries, tests):
+    # Files and folders the setup tests write below build/
+    paths = []
+    for test in tests:
+        for argument in shlex.split(entries[test])[2:]:
+            if argument.startswith("build/"):
+                paths.append(argument)
+    return paths
+
+
+def take_stimulus(source, copy, paths):
+    # Copy the stimulus of the baseline run, because the setup tests read no RTL
+    for path in paths:
+        origin = source / path
+        target = copy / path
+        target.parent.mkdir(parents=True, exist_ok=True)
+        if origin.is_dir():
+            shutil.copytree(origin, target, dirs_exist_ok=True)
+        elif origin.exists():
+            shutil.copy2(origin, target)
+        else:
+            return False
+    return True
+
+
 def tidy(copy):
     # Drop the compiled models, keep the logs
     for folder in list((copy / "build").rglob("obj")):
@@ -282,18 +314,32 @@ def run_mutant(row, entries, options, baseline):
     number, note, diff = apply_mutant(row, copy)
     if number is None:
         return "LINE-GONE", note, ""
-    write_lists(copy, {"mutant": row["tests"]}, entries)
+    # Run the setup tests again only without a baseline to take their stimulus from
+    tests = row["tests"]
+    setup = tests[:-1]
+    if baseline is not None and setup:
+        if not take_stimulus(BUILD / "baseline", copy, stimulus_paths(entries, setup)):
+            return "UNDECIDED", "stimulus of the baseline run is missing", diff
+        tests = tests[-1:]
+    write_lists(copy, {"mutant": tests}, entries)
     if options.dry_run:
         where = f"applied at {row['file']}:{number}" + (f" ({note})" if note else "")
         return "DRY-RUN", f"{where}, would run {row['test']}", diff
     say(f"{ident}: running {row['test']} on {row['file']}:{number} ({row['operator']})")
     timed_out, results, _ = run_copy(copy, 1, options.timeout)
-    verdict, detail = judge(copy, row["tests"], timed_out, results)
+    verdict, detail = judge(copy, tests, timed_out, results)
     if note:
         detail += f" ({note})"
     if not options.keep:
         tidy(copy)
     return verdict, f"{detail}, {time.time() - start:.0f} s", diff
+
+
+def default_jobs():
+    # Take the cores the test runner granted, or half of those this process may use
+    if os.environ.get("PLM_JOBS", "").isdigit():
+        return max(1, int(os.environ["PLM_JOBS"]))
+    return max(1, len(os.sched_getaffinity(0)) // 2)
 
 
 def main():
@@ -303,7 +349,7 @@ def main():
                         help="run only the mutants of a unit")
     parser.add_argument("--dry-run", action="store_true",
                         help="make the copies and show the diffs without running any test")
-    parser.add_argument("--jobs", type=int, default=3, help="mutants run side by side")
+    parser.add_argument("--jobs", type=int, default=default_jobs(), help="mutants run side by side")
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per mutant in s")
     parser.add_argument("--no-baseline", action="store_true",
                         help="skip the run of the tests on unchanged sources")
