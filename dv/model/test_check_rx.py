@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Receive checker self-test
 
+import argparse
 import pathlib
 import sys
 import time
@@ -13,7 +14,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 from plm_model import channel, frame, gf  # noqa: E402
 from plm_model.frame import FrameFields  # noqa: E402
 from plm_model.rxcheck import RxCheck  # noqa: E402
-from plm_model.rxline import receive_stream  # noqa: E402
+from plm_model.rxline import BLOCK_BITS, receive_stream  # noqa: E402
 from plm_model.trace import TraceError, format_record, hex512, parse_text  # noqa: E402
 
 LATENCY = 3179
@@ -27,34 +28,50 @@ def expect(condition, text):
         print(f"  FAIL {text}", flush=True)
 
 
-def line_words(code, frames, ber, seed):
+def line_stream(code, frames, ber, seed):
     rng = np.random.default_rng(seed)
     encoder = frame.Encoder()
     previous_words = 0
     bits = []
     for index in range(frames):
         used = int(rng.integers(0, frame.SLOTS[code] + 1))
-        words = [int.from_bytes(rng.bytes(64), "little") for _ in range(used)]
+        raw = rng.integers(0, 256, (used, frame.W // 8), dtype=np.uint8)
+        words = [int.from_bytes(row.tobytes(), "little") for row in raw]
         fields = FrameFields(frame_count=index, code=code, next_code=code, prev_words=previous_words)
         bits.append(encoder.encode(fields, words + [None] * (frame.SLOTS[code] - used)).reshape(-1))
         previous_words = used
     stream, _ = channel.random_flips(np.concatenate(bits), ber, seed)
-    return channel.stream_to_words(stream)
+    return stream
 
 
-def build_trace(words, passes_writes=(), passes=lambda period: 5):
-    """Trace lines of a continuous line with client words at a constant latency."""
+def line_words(code, frames, ber, seed):
+    return channel.stream_to_words(line_stream(code, frames, ber, seed))
+
+
+def build_trace(words, passes_writes=(), passes=lambda period: 5, edges=None, timing=(0, LATENCY), slips=()):
+    """Trace lines of a line with client words N valid words plus C cycles after their last line word.
+
+    edges gives the edge of every valid line word (a continuous line by default), timing is (N, C)
+    and slips holds (line word, dropped) of every slip record.
+    """
     stream = channel.words_to_stream(words)
     result = receive_stream(stream, passes)
     records = {}
-    edges = [FIRST_WORD_EDGE + index for index in range(len(words))]
+    if edges is None:
+        edges = [FIRST_WORD_EDGE + index for index in range(len(words))]
     for edge, word in zip(edges, words):
         records.setdefault(edge, []).append(format_record("I", edge, hex512(word)))
     for edge, address, data in passes_writes:
         records.setdefault(edge, []).insert(0, format_record("W", edge, f"{address:03x}", f"{data:08x}", "0"))
+    for word, dropped in slips:
+        records.setdefault(edges[word], []).append(format_record("S", edges[word], str(int(dropped))))
     end = edges[-1] + 10
+    words_after, cycles = timing
     for (data, tuser, tlast), bit in zip(result.beats(), result.last_bits()):
-        edge = edges[bit // frame.W] + LATENCY
+        word = bit // frame.W + words_after
+        if word >= len(edges):
+            break
+        edge = edges[word] + cycles
         if edge <= end:
             records.setdefault(edge, []).append(format_record("X", edge, hex512(data), str(tuser), str(tlast)))
     lines = ["M test selftest", "M seed 1", "H 0 0", "H 2 1"]
@@ -83,9 +100,61 @@ def replace_first(lines, kind, change, skip=0):
     raise ValueError(f"no {kind} line")
 
 
-def main():
-    start = time.time()
+def link_cases():
+    print("slip: a dropped bit in frame 9 of a clean T3 line", flush=True)
+    stream = line_stream(gf.CODE_T3, 20, 0.0, 7)
+    position = 9 * BLOCK_BITS + 70001
+    words = channel.stream_to_words(channel.drop_bit(stream, position))
+    lines = build_trace(words, slips=[(position // frame.W, True)])
+    found = judge(lines)
+    expect(not found, f"a correct trace with a slip fails: {found[:1]}")
 
+    # Claim the slip a whole 1,500 words earlier, so relock looks too slow
+    early = build_trace(words, slips=[(position // frame.W - 1500, True)])
+    expect(any("relock" in text for text in judge(early)), "a relock beyond 1,800 words passes")
+    aside = lines[:4] + ["S 10 1"] + lines[4:]
+    expect(any("slip record" in text for text in judge(aside)), "a slip record without a line word passes")
+
+    print("gaps: client words a fixed number of valid words and cycles after their line word", flush=True)
+    rng = np.random.default_rng(9)
+    words = channel.stream_to_words(stream)
+    steps = 1 + (rng.random(len(words)) < 0.05) * rng.integers(1, 300, len(words))
+    edges = list(FIRST_WORD_EDGE + np.cumsum(steps) - steps[0])
+    lines = build_trace(words, edges=edges, timing=(3160, 20))
+    found = judge(lines)
+    expect(not found, f"a correct trace with line gaps fails: {found[:1]}")
+    constant = build_trace(words, edges=edges, timing=(0, LATENCY))
+    expect(any("before block" in text for text in judge(constant)), "a constant cycle latency across gaps passes")
+    beats = [index for index, line in enumerate(lines) if line.startswith("X ")]
+    late = next(index for index, following in zip(beats[900:], beats[901:])
+                if int(lines[following].split(" ")[1]) > int(lines[index].split(" ")[1]) + 1)
+    parts = lines[late].split(" ")
+    delayed = list(lines)
+    delayed[late] = " ".join([parts[0], str(int(parts[1]) + 1)] + parts[2:])
+    expect(any("latency" in text for text in judge(delayed)), "a late client word on a line with gaps passes")
+    long = build_trace(words, edges=edges, timing=(3300, 80))
+    expect(any("latency" in text for text in judge(long)), "N + C above 3,375 cycles passes")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--group", choices=("all", "base", "link"), default="all")
+    options = parser.parse_args()
+    start = time.time()
+    if options.group in ("all", "link"):
+        link_cases()
+    if options.group in ("all", "base"):
+        base_cases()
+
+    print(f"test_check_rx: {len(failures)} failures in {time.time() - start:.1f} s")
+    if failures:
+        print("TEST FAILED")
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+def base_cases():
     print("clean T3 line at five passes", flush=True)
     words = line_words(gf.CODE_T3, 20, 0.0, 3)
     lines = build_trace(words)
@@ -129,13 +198,6 @@ def main():
     expect(not judge(lines), f"a trace with an RX_PASSES change fails: {judge(lines)[:1]}")
     wrong = build_trace(words, [(write_edge, 0x020, 1)], lambda period: 5 if period <= 6 else 1)
     expect(judge(wrong), "a change applied two periods early passes")
-
-    print(f"test_check_rx: {len(failures)} failures in {time.time() - start:.1f} s")
-    if failures:
-        print("TEST FAILED")
-        return 1
-    print("TEST PASSED")
-    return 0
 
 
 if __name__ == "__main__":

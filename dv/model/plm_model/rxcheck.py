@@ -5,7 +5,8 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import channel, frame
-from .rxline import BLOCK_BITS, NotModelled, find_lock, receive_stream
+from .rxline import BLOCK_BITS, frame_stream, receive_stream
+from .window import DELIVERY_LAG
 
 REG_CTRL = 0x004
 REG_RX_PASSES = 0x020
@@ -17,7 +18,11 @@ PASSES_MAX = 5
 STATUS_LOCKED = 1 << 0
 STATUS_PASSES_LSB = 4
 LATENCY_MAX = 3375
-STARTUP_BLOCKS = 3
+RELOCK_WORDS_MAX = 1800
+BLOCK_WORDS = BLOCK_BITS // frame.W
+
+# Blocks after a marked block whose older pairs were never decoded, so noise may flag them
+EXCUSED_AFTER_MARK = 2
 
 # Boundary of period j is the edge of the word holding the first bit of block j plus an
 # offset the specification leaves open. Every offset in this range is tried.
@@ -35,6 +40,7 @@ class Epoch:
     beats: list = field(default_factory=list)
     beat_edges: list = field(default_factory=list)
     reads: list = field(default_factory=list)
+    slips: list = field(default_factory=list)
 
     def continuous(self):
         return all(later - earlier == 1 for earlier, later in zip(self.edges, self.edges[1:]))
@@ -51,7 +57,7 @@ class RxCheck:
         self.failures = []
         self.passes_writes = []
         self.epochs = []
-        self.latencies = []
+        self.timed = []
 
     def fail(self, text):
         self.failures.append(f"{self.trace.name}: {text}")
@@ -126,6 +132,11 @@ class RxCheck:
                 if epoch is not None:
                     epoch.words.append(int(record.fields[0], 16))
                     epoch.edges.append(edge)
+            elif record.kind == "S":
+                if epoch is None:
+                    self.fail(f"edge {edge}: slip record while the receiver is in reset")
+                else:
+                    epoch.slips.append((edge, int(record.fields[0])))
             elif record.kind == "X":
                 if epoch is None:
                     self.fail(f"edge {edge}: client word while the receiver is in reset")
@@ -143,17 +154,13 @@ class RxCheck:
                 value = written
         return value
 
-    def schedule(self, epoch, lock_bit, blocks, offset):
-        """RX_PASSES in effect in every period from the lock block on."""
-        periods = []
-        for period in range(blocks + 2):
-            first_word = (lock_bit + period * BLOCK_BITS) // frame.W
-            periods.append(self.passes_at(epoch.word_edge(first_word) + offset))
-        return tuple(periods)
+    def schedule(self, epoch, starts, offset):
+        """RX_PASSES in effect in every block period, from the first lock block on."""
+        return tuple(self.passes_at(epoch.word_edge(starts[period] // frame.W) + offset)
+                     for period in range(len(starts)))
 
-    def fits_reads(self, epoch, lock_bit, offset, periods):
-        boundaries = [epoch.word_edge((lock_bit + period * BLOCK_BITS) // frame.W) + offset
-                      for period in range(len(periods))]
+    def fits_reads(self, epoch, starts, offset, periods):
+        boundaries = [epoch.word_edge(starts[period] // frame.W) + offset for period in range(len(periods))]
         for edge, value in epoch.reads:
             if not value & STATUS_LOCKED:
                 continue
@@ -168,21 +175,28 @@ class RxCheck:
         label = f"epoch {number} (edges {epoch.start} to {epoch.end})"
         print(f"check_rx: {label}: {len(epoch.words)} line words, {len(epoch.beats)} client words", flush=True)
         stream = channel.words_to_stream(epoch.words) if epoch.words else np.zeros(0, dtype=np.uint8)
-        start = find_lock(stream)
-        if start is None:
+        framing = frame_stream(stream)
+        if framing.first_good is None:
             if epoch.beats:
                 self.fail(f"{label}: {len(epoch.beats)} client words without three good frames on the line")
+            if epoch.slips:
+                self.fail(f"{label}: {len(epoch.slips)} slips on a line the receiver never locks to")
             return
-        lock_bit = start + 2 * BLOCK_BITS
-        blocks = (stream.size - lock_bit) // BLOCK_BITS
-        print(f"check_rx: {label}: first good frame at bit {start}, lock block at edge "
-              f"{epoch.word_edge(lock_bit // frame.W)}, {blocks} whole blocks", flush=True)
+        takes = framing.takes()
+        starts = {take.index: take.start for take in takes}
+        print(f"check_rx: {label}: first good frame at bit {framing.first_good}, lock block at edge "
+              f"{epoch.word_edge(takes[0].start // frame.W)}, {len(takes)} blocks taken", flush=True)
+        for index, text in framing.events:
+            print(f"check_rx: {label}: model block {index}: {text}", flush=True)
+        losses = sum(text.startswith("loss") for _, text in framing.events)
+        print(f"check_rx: {label}: model declares {framing.slips} slips, {losses} losses of lock and "
+              f"{sum(take.kind == 'lock' for take in takes) - 1} relocks", flush=True)
 
         # Try every boundary offset that the RX_STATUS reads allow
         schedules = {}
         for offset in BOUNDARY_OFFSETS:
-            periods = self.schedule(epoch, lock_bit, blocks, offset)
-            if self.fits_reads(epoch, lock_bit, offset, periods):
+            periods = self.schedule(epoch, starts, offset)
+            if self.fits_reads(epoch, starts, offset, periods):
                 schedules.setdefault(periods, []).append(offset)
         if not schedules:
             self.fail(f"{label}: RX_STATUS passes in effect fits no single block boundary timing")
@@ -192,11 +206,8 @@ class RxCheck:
 
         best = None
         for periods, offsets in schedules.items():
-            try:
-                result = receive_stream(stream, lambda period, table=periods: table[min(period, len(table) - 1)])
-            except NotModelled as error:
-                self.fail(f"{label}: the model cannot decide this line ({error})")
-                return
+            result = receive_stream(stream, lambda period, table=periods: table[min(period, len(table) - 1)],
+                                    framing)
             mismatch = self.compare(epoch, result)
             if best is None or mismatch[0] > best[1][0]:
                 best = (result, mismatch, periods, offsets)
@@ -207,15 +218,24 @@ class RxCheck:
         if len(schedules) > 1 or any(value != periods[0] for value in periods):
             print(f"check_rx: {label}: RX_PASSES by period {list(periods)}, boundary offset "
                   f"{offsets[0]} to {offsets[-1]} edges", flush=True)
+        counters = result.counters
+        print(f"check_rx: {label}: model counters: corrected ones {counters.corr_ones}, corrected zeros "
+              f"{counters.corr_zeros}, failed codewords {counters.failed_cw}, bad blocks {counters.bad_blocks}, "
+              f"slips {counters.slips}", flush=True)
         if problem is not None:
             self.fail(f"{label}: {problem}")
             return
-        self.measure(label, epoch, result)
+        self.collect_timing(label, epoch, result)
+        self.check_relock(label, epoch, result)
 
-        # The lock block is never decoded, so on a noisy line blocks 1 and 2 may still be flagged
+        # Blocks right after a marked block keep the undecoded errors of their older pair
+        excused = set(result.marked)
+        for index in result.marked:
+            excused.update(range(index + 1, index + 1 + EXCUSED_AFTER_MARK))
         flagged = [delivery.index for delivery in result.deliveries
-                   if delivery.bad and delivery.index >= STARTUP_BLOCKS and delivery.words]
-        print(f"check_rx: {label}: {len(flagged)} flagged blocks after start-up {flagged[:8]}", flush=True)
+                   if delivery.bad and delivery.index not in excused and delivery.words]
+        print(f"check_rx: {label}: {len(flagged)} flagged blocks outside marked blocks and the "
+              f"{EXCUSED_AFTER_MARK} after each {flagged[:8]}", flush=True)
         if flagged and self.trace.meta.get("rx_clean_after_startup") == "1":
             self.fail(f"{label}: block {flagged[0]} is flagged after start-up")
 
@@ -237,7 +257,7 @@ class RxCheck:
 
         # Every block whose period ended a whole period before the epoch end must be out
         required = sum(len(delivery.words) for delivery in result.deliveries
-                       if delivery.index + 9 <= result.blocks)
+                       if delivery.index + 9 <= result.whole_blocks)
         if len(epoch.beats) < required:
             number = len(epoch.beats)
             block, word = owners[number]
@@ -245,21 +265,109 @@ class RxCheck:
                             f"by edge {epoch.end}, {len(epoch.beats)} seen")
         return len(epoch.beats), None
 
-    def measure(self, label, epoch, result):
-        last_bits = result.last_bits()
-        latencies = [edge - epoch.word_edge(bit // frame.W)
-                     for edge, bit in zip(epoch.beat_edges, last_bits)]
-        if not latencies:
-            print(f"check_rx: {label}: no client words to time", flush=True)
+    def collect_timing(self, label, epoch, result):
+        """Keep the line word of the last payload bit and the edge of every client word of an unmarked block."""
+        owners = [delivery.index for delivery in result.deliveries for _ in delivery.words]
+
+        # A slip or loss at B(j+7) can still mark B(j), so no word of B(j) leaves before B(j+7) starts
+        for owner, edge in zip(owners, epoch.beat_edges):
+            later = result.starts.get(owner + DELIVERY_LAG)
+            if later is not None and edge < epoch.word_edge(later // frame.W):
+                self.fail(f"{label}: edge {edge}: a word of block {owner} leaves before block "
+                          f"{owner + DELIVERY_LAG} starts at edge {epoch.word_edge(later // frame.W)}")
+                break
+        last_words = []
+        beat_edges = []
+        places = []
+        positions = [position for delivery in result.deliveries for position in range(len(delivery.words))]
+        for owner, position, edge, bit in zip(owners, positions, epoch.beat_edges, result.last_bits()):
+            if owner not in result.marked:
+                last_words.append(bit // frame.W)
+                beat_edges.append(edge)
+                places.append((owner, position))
+        if not last_words:
+            print(f"check_rx: {label}: no client words of unmarked blocks to time", flush=True)
             return
-        low, high = min(latencies), max(latencies)
-        if not epoch.continuous():
-            print(f"check_rx: {label}: line has valid gaps, latency {low} to {high} cycles (not checked)", flush=True)
+        edges = np.array(epoch.edges, dtype=np.int64)
+        last_words = np.array(last_words, dtype=np.int64)
+        beat_edges = np.array(beat_edges, dtype=np.int64)
+        spread = beat_edges - edges[last_words]
+        gaps = epoch.edges[-1] - epoch.edges[0] + 1 - edges.size
+        print(f"check_rx: {label}: {last_words.size} client words of unmarked blocks to time, {gaps} gap "
+              f"cycles on the line, {int(spread.min())} to {int(spread.max())} cycles after the line word "
+              f"of their last payload bit", flush=True)
+        self.timed.append((label, edges, last_words, beat_edges, places))
+
+    def check_latency(self):
+        """Find the pairs (N valid words, C cycles) that fit every timed client word of the test."""
+        if not self.timed:
             return
-        print(f"check_rx: {label}: latency {low} to {high} cycles over {len(latencies)} client words", flush=True)
-        self.latencies += latencies
-        if high > LATENCY_MAX:
-            self.fail(f"{label}: latency of {high} cycles exceeds {LATENCY_MAX}")
+        total = sum(timed[2].size for timed in self.timed)
+        reach = min(edges.size - 1 - int(last_words.max()) for _, edges, last_words, _, _ in self.timed)
+        fits = []
+        closest = None
+        for words in range(0, min(reach, LATENCY_MAX) + 1):
+            cycles = np.concatenate([beat_edges - edges[last_words + words]
+                                     for _, edges, last_words, beat_edges, _ in self.timed])
+            low, high = int(cycles.min()), int(cycles.max())
+            if low == high and low >= 0 and words + low <= LATENCY_MAX:
+                fits.append((words, low))
+            if closest is None or high - low < closest[2] - closest[1]:
+                closest = (words, low, high)
+        if not fits:
+            if closest is None:
+                self.fail(f"latency: no line word arrives after the client words of {total} timed words")
+                return
+            words, low, high = closest
+            self.fail(f"latency: no constant N valid words and C cycles fit all {total} timed client words, "
+                      f"closest N = {words} gives C from {low} to {high} cycles")
+
+            # Name the first client word off the most common C at the closest N
+            values, counts = np.unique(np.concatenate([beat_edges - edges[last_words + words]
+                                                       for _, edges, last_words, beat_edges, _ in self.timed]),
+                                       return_counts=True)
+            usual = int(values[np.argmax(counts)])
+            for label, edges, last_words, beat_edges, places in self.timed:
+                cycles = beat_edges - edges[last_words + words]
+                odd = np.nonzero(cycles != usual)[0]
+                if odd.size:
+                    first = int(odd[0])
+                    block, position = places[first]
+                    self.fail(f"latency: {label}: {odd.size} client words are not {usual} cycles after valid word "
+                              f"N = {words}, first at edge {int(beat_edges[first])} (block {block}, word "
+                              f"{position}, last payload bit in line word {int(last_words[first])} at edge "
+                              f"{int(edges[last_words[first]])}) with {int(cycles[first])} cycles")
+            return
+        sums = sorted({words + cycles for words, cycles in fits})
+        if len(fits) == 1:
+            words, cycles = fits[0]
+            print(f"check_rx: latency N = {words} valid words and C = {cycles} cycles fit all {total} timed "
+                  f"client words, N + C = {words + cycles}", flush=True)
+        else:
+            print(f"check_rx: latency N valid words and C cycles fit all {total} timed client words for N from "
+                  f"{fits[0][0]} to {fits[-1][0]} (C {fits[0][1]} to {fits[-1][1]}), N + C = "
+                  f"{', '.join(str(value) for value in sums)} cycles", flush=True)
+
+    def check_relock(self, label, epoch, result):
+        """Valid line words from every slip the channel made to the next unmarked block."""
+        unmarked = sorted(start for index, start in result.starts.items() if index not in result.marked)
+        for edge, dropped in epoch.slips:
+            what = "dropped" if dropped else "inserted"
+            word = int(np.searchsorted(epoch.edges, edge))
+            if word >= len(epoch.edges) or epoch.edges[word] != edge:
+                self.fail(f"{label}: slip record at edge {edge} names no valid line word")
+                continue
+            following = [start for start in unmarked if start // frame.W > word]
+            if not following:
+                self.fail(f"{label}: bit {what} in line word {word} (edge {edge}): no unmarked block "
+                          f"starts after it, {len(epoch.edges) - 1 - word} valid words follow")
+                continue
+            words = following[0] // frame.W - word
+            print(f"check_rx: {label}: bit {what} in line word {word} (edge {edge}): relock after slip: "
+                  f"{words} words ({words / BLOCK_WORDS:.2f} block periods)", flush=True)
+            if words > RELOCK_WORDS_MAX:
+                self.fail(f"{label}: relock after the slip at edge {edge} takes {words} valid line words, "
+                          f"more than {RELOCK_WORDS_MAX}")
 
     def run(self):
         self.split()
@@ -267,12 +375,7 @@ class RxCheck:
             self.fail("no receive traffic after a reset")
         for number, epoch in enumerate(self.epochs):
             self.check_epoch(number, epoch)
-        if self.latencies:
-            values = sorted(set(self.latencies))
-            if len(values) > 1:
-                self.fail(f"latency is not constant, {len(values)} values from {values[0]} to {values[-1]} cycles")
-            else:
-                print(f"check_rx: latency {values[0]} cycles on every timed client word", flush=True)
+        self.check_latency()
         expected_words = any(epoch.beats for epoch in self.epochs)
         if not expected_words and self.trace.meta.get("expect_client", "1") == "1":
             self.fail("no client words delivered")

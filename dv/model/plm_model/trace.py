@@ -19,6 +19,7 @@ LAYOUT = {
     "I": (HEX512,),
     "X": (HEX512, BIT, BIT),
     "Q": (BIT,),
+    "S": (BIT,),
     "E": (),
 }
 

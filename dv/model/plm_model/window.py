@@ -39,6 +39,7 @@ class Counters:
     corr_zeros: int = 0
     failed_cw: int = 0
     bad_blocks: int = 0
+    slips: int = 0
 
 
 def pair_syndromes(older, newer):
@@ -113,6 +114,13 @@ class WindowDecoder:
         for index in [index for index in self.blocks if index < period - DELIVERY_LAG]:
             del self.blocks[index]
         return deliveries
+
+    def flush(self, period):
+        """Mark every stored block whose delivery has not started when period begins."""
+        flushed = sorted(index for index in self.blocks if index >= period - DELIVERY_LAG)
+        for index in flushed:
+            self.blocks[index].marked = True
+        return flushed
 
     def decode_pair(self, older, newer):
         # All codewords of a pair are disjoint, so one batch is exact
