@@ -14,9 +14,10 @@ package plm_tb_pkg;
     TRACE_L = 4,
     TRACE_I = 5,
     TRACE_X = 6,
-    TRACE_Q = 7
+    TRACE_Q = 7,
+    TRACE_S = 8
   } trace_kind_e;
-  localparam int unsigned TRACE_KINDS = 8;
+  localparam int unsigned TRACE_KINDS = 9;
 
   typedef struct {
     trace_kind_e kind;

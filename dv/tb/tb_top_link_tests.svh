@@ -1,9 +1,622 @@
 // Receive link tests: switches, slips, loss and relock, line gaps
 
+localparam longint LINK_FRAME_BITS = longint'(PLM_N) * longint'(PLM_N);
+localparam int unsigned LINK_CODE_BIT = 16;
+localparam int unsigned LINK_CRC_LSB = PLM_CRC_DATA_BITS;
+localparam int unsigned LINK_JUMP_BITS = 20;
+localparam int unsigned LINK_GRID = 5;
+
+// RX_STATUS and TX_STATUS fields
+localparam int unsigned LINK_RX_CODE = 1;
+localparam int unsigned LINK_RX_SWITCH_SEEN = 2;
+localparam int unsigned LINK_RX_DISAGREE = 3;
+localparam int unsigned LINK_TX_CODE = 2;
+localparam int unsigned LINK_TX_NEXT_CODE = 3;
+localparam int unsigned LINK_TX_TO_GO_LSB = 4;
+localparam int unsigned LINK_TX_TO_GO_BITS = 11;
+
+// Output stream shift of the transmitted frames, the channel offset plus the net slips so far
+longint link_shift = 0;
+int unsigned link_slips = 0;
+int unsigned link_start_offset = 0;
+int unsigned link_unlocked_reads = 0;
+bit link_seen_lock = 1'b0;
+
+// Output stream bit that carries a bit of a transmitted frame
+function automatic longint link_bit(longint frame, longint in_frame);
+  return frame * LINK_FRAME_BITS + in_frame + link_shift;
+endfunction
+
+function automatic longint link_word(longint frame, longint in_frame);
+  return link_bit(frame, in_frame) / PLM_W;
+endfunction
+
+// Schedule single-bit slips at output stream bits
+function automatic void link_drop(longint position);
+  u_channel.drop_bit(position);
+  link_shift--;
+  link_slips++;
+  $display("[%0d] slip: bit %0d (word %0d, bit %0d) dropped", edge_count, position,
+           position / PLM_W, position % PLM_W);
+endfunction
+
+function automatic void link_insert(longint position);
+  u_channel.insert_bit(position);
+  link_shift++;
+  link_slips++;
+  $display("[%0d] slip: bit inserted at %0d (word %0d, bit %0d)", edge_count, position,
+           position / PLM_W, position % PLM_W);
+endfunction
+
+// Slip at a random place inside a transmitted frame
+function automatic void link_random_slip(longint frame);
+  longint position = link_bit(frame, longint'(random_below(random_state, 32'(LINK_FRAME_BITS))));
+  if (random_below(random_state, 2) == 0) link_drop(position);
+  else link_insert(position);
+endfunction
+
+// Build a frame-field copy with a valid CRC
+function automatic logic [15:0] link_crc(logic [PLM_CRC_DATA_BITS-1:0] data, logic [15:0] init);
+  logic [15:0] crc = init;
+  logic        feedback;
+  for (int i = 0; i < PLM_CRC_DATA_BITS; i++) begin
+    feedback = crc[15] ^ data[i];
+    crc = crc << 1;
+    if (feedback) crc ^= PLM_CRC_POLY;
+  end
+  return crc;
+endfunction
+
+function automatic plm_ff_t link_copy(longint count, plm_code_e code, plm_code_e next_code,
+                                      int unsigned countdown);
+  plm_ff_t copy = '0;
+  copy.frame_count = 16'(count);
+  copy.code = code;
+  copy.next_code = next_code;
+  copy.countdown = PLM_COUNTDOWN_W'(countdown);
+  copy.crc = link_crc(copy[PLM_CRC_DATA_BITS-1:0], PLM_CRC_INIT);
+  return copy;
+endfunction
+
+// Write an alignment word and three agreeing copies over a transmitted frame from an offset
+function automatic void link_false_frame(longint frame, longint first, plm_ff_t copy);
+  u_channel.set_run(frame, first, PLM_ALIGN_WORD, PLM_AW_BITS);
+  for (int i = 0; i < PLM_FF_COPIES; i++) begin
+    u_channel.set_run(frame, first + PLM_AW_BITS + i * PLM_FF_BITS, copy, PLM_FF_BITS);
+  end
+endfunction
+
+// Turn one copy into another CRC-valid copy naming the other code, keeping every codeword valid
+function automatic void link_own_code(longint frame, int unsigned copy_index);
+  logic [PLM_CRC_DATA_BITS-1:0] change = '0;
+  logic [                 15:0] crc_change;
+  int unsigned                  base = PLM_AW_BITS + copy_index * PLM_FF_BITS;
+  change[LINK_CODE_BIT] = 1'b1;
+  crc_change = link_crc(change, 16'h0);
+  u_channel.coded_flip(frame, 0, base + LINK_CODE_BIT);
+  for (int i = 0; i < 16; i++) begin
+    if (crc_change[i]) u_channel.coded_flip(frame, 0, base + LINK_CRC_LSB + i);
+  end
+  $display("[%0d] copy %0d of frame %0d names the other code, %0d bits changed", edge_count,
+           copy_index + 1, frame, 1 + $countones(crc_change));
+endfunction
+
+// Break the CRC of all three copies of a frame, keeping every codeword valid
+function automatic void link_break_copies(longint frame);
+  for (int i = 0; i < PLM_FF_COPIES; i++) begin
+    u_channel.coded_flip(frame, 0, PLM_AW_BITS + i * PLM_FF_BITS);
+  end
+endfunction
+
+// Flip a grid of line bits that no pass can correct, over the copies of a frame
+function automatic void link_grid(longint frame);
+  int unsigned rows[LINK_GRID] = '{0, 101, 203, 307, 409};
+  int unsigned cols[LINK_GRID] = '{70, 100, 140, 200, 230};
+  foreach (rows[i]) foreach (cols[j]) u_channel.flip(frame, rows[i], cols[j]);
+endfunction
+
+// Read RX_STATUS at random points, optionally requiring lock once it was seen
+task automatic link_run(longint end_edge, bit stay_locked);
+  logic   [31:0] status;
+  longint        next;
+  forever begin
+    next = longint'(edge_count) + random_offset(60, 400);
+    if (next >= end_edge) break;
+    wait_edge(next - 2);
+    read_reg(PLM_REG_RX_STATUS, status);
+    if (status[RX_STATUS_LOCKED]) begin
+      if (!link_seen_lock) $display("[%0d] receiver locked", last_done);
+      link_seen_lock = 1'b1;
+    end else if (link_seen_lock) begin
+      if (stay_locked) fail("RX_STATUS.locked fell");
+      if (link_unlocked_reads == 0) $display("[%0d] receiver out of lock", last_done);
+      link_unlocked_reads++;
+    end
+  end
+  wait_edge(end_edge);
+endtask
+
+// Compare TX_STATUS pending, refused and codes
+task automatic link_check_tx_status(string what, bit pending, bit refused, plm_code_e code,
+                                    plm_code_e next_code);
+  logic [31:0] data;
+  logic [ 3:0] expected;
+  read_reg(PLM_REG_TX_STATUS, data);
+  expected = {next_code, code, refused, pending};
+  check_value($sformatf("TX_STATUS %s", what), 32'(data[3:0]), 32'(expected));
+endtask
+
+task automatic link_check_read(string what, logic [PLM_APB_AW-1:0] address, logic [31:0] mask,
+                               logic [31:0] expected);
+  logic [31:0] data;
+  read_reg(address, data);
+  check_value(what, data & mask, expected);
+endtask
+
+// Snapshot the counters and compare the slip count
+task automatic link_check_slips(int unsigned expected);
+  write_reg(PLM_REG_CNT_CTRL, 32'h1);
+  link_check_read("RX_CNT_SLIPS", PLM_REG_CNT_SLIPS, 32'hFFFF_FFFF, 32'(expected));
+  $display("[%0d] %0d slips counted", last_done, expected);
+endtask
+
+task automatic link_clear_irq();
+  write_reg(PLM_REG_IRQ_STATUS, 32'hFF);
+endtask
+
+function automatic logic [31:0] link_irq(plm_irq_e source);
+  return 32'(1) << source;
+endfunction
+
+// Start the link with the code plan of the channel
+task automatic link_start(plm_code_e code, int unsigned offset, real ber, bit clean);
+  u_channel.set_code(0, code);
+  rx_start(code, 5, offset, ber, 0);
+  u_trace.metadata("rx_clean_after_startup", clean ? "1" : "0");
+endtask
+
+// Arm a switch and name the new code to the channel
+task automatic link_arm(plm_code_e code, longint frames_ahead, output longint target);
+  arm_switch(code, frames_ahead, target);
+  u_channel.set_code(target, code);
+endtask
+
+// Change the error rate when a transmitted frame starts on the line
+task automatic link_rate_at(longint frame, real ber, bit stay_locked);
+  link_run(commit_edge(frame) + COMMIT_LEAD + 2, stay_locked);
+  u_channel.set_bit_error_rate(ber);
+endtask
+
+function automatic void link_limit(longint last_frame, longint extra_edges);
+  max_edges = tx_start + longint'(last_frame + 6) * FRAME_EDGES + extra_edges;
+endfunction
+
+// Switch under random errors at the rate of each code, the lower one across the switch
+task automatic test_link_switch(plm_code_e from_code, plm_code_e to_code);
+  real    from_ber = from_code == PLM_CODE_T4 ? 3.0e-3 : 2.0e-3;
+  real    to_ber = to_code == PLM_CODE_T4 ? 3.0e-3 : 2.0e-3;
+  longint last_frame = 40;
+  longint target;
+  link_limit(last_frame, 0);
+  link_start(from_code, 0, from_ber, 1'b1);
+  link_run(commit_edge(4) + random_offset(0, FRAME_EDGES - 40), 1'b0);
+  link_arm(to_code, SWITCH_MIN + random_offset(0, 3), target);
+
+  // Lower the rate from the first block of a pair coded in T3
+  if (to_code == PLM_CODE_T4) begin
+    link_rate_at(target, to_ber, 1'b1);
+  end else begin
+    link_rate_at(target - 1, to_ber, 1'b1);
+  end
+  link_run(frame_end_edge(last_frame), 1'b1);
+  link_check_read("RX_STATUS code after the switch", PLM_REG_RX_STATUS,
+                  32'(1) << LINK_RX_CODE, 32'(to_code) << LINK_RX_CODE);
+  $display("[%0d] channel flipped %0d bits", edge_count, u_channel.flipped_bits);
+endtask
+
+// Switch T4 to T3 with the lock block inside the countdown, then back to T4
+task automatic test_link_switch_back();
+  longint last_frame = 44;
+  longint first_target;
+  longint second_target;
+  link_limit(last_frame, 0);
+  link_start(PLM_CODE_T4, 0, 3.0e-3, 1'b1);
+  link_run(commit_edge(1) + random_offset(0, 300), 1'b0);
+  link_arm(PLM_CODE_T3, SWITCH_MIN, first_target);
+  link_rate_at(first_target - 1, 2.0e-3, 1'b0);
+  link_run(commit_edge(first_target) + random_offset(2, 40), 1'b1);
+  link_arm(PLM_CODE_T4, SWITCH_MIN, second_target);
+  link_rate_at(second_target, 3.0e-3, 1'b1);
+  link_run(frame_end_edge(last_frame), 1'b1);
+  link_check_read("RX_STATUS code after both switches", PLM_REG_RX_STATUS,
+                  32'(1) << LINK_RX_CODE, 32'(PLM_CODE_T4) << LINK_RX_CODE);
+endtask
+
+// Refuse writes while a switch is pending, at both ends of the countdown
+task automatic test_link_switch_refused();
+  longint      last_frame = 44;
+  longint      target;
+  longint      second_target;
+  longint      committing;
+  logic [31:0] data;
+  link_limit(last_frame, 0);
+  link_start(PLM_CODE_T3, 0, 1.0e-3, 1'b1);
+  link_run(commit_edge(3) + 200, 1'b0);
+  link_clear_irq();
+
+  // Arm late in frame 3, then write TX_CODE_NEXT in the commit cycle that takes the switch
+  write_at(commit_edge(4) - 12, PLM_REG_TX_CODE_NEXT, 32'(PLM_CODE_T4));
+  committing = frame_at(commit_edge(4) - 6) + 1;
+  target = committing + SWITCH_MIN;
+  write_at(commit_edge(4) - 6, PLM_REG_TX_SWITCH_AT, 32'(target));
+  u_channel.set_code(target, PLM_CODE_T4);
+  $display("[%0d] switch to T4 armed, committing frame %0d, target frame %0d", last_done,
+           committing, target);
+  link_check_tx_status("after arming", 1'b1, 1'b0, PLM_CODE_T3, PLM_CODE_T4);
+  write_at(commit_edge(4), PLM_REG_TX_CODE_NEXT, 32'(PLM_CODE_T3));
+  link_check_tx_status("after a commit-cycle TX_CODE_NEXT", 1'b1, 1'b1, PLM_CODE_T3, PLM_CODE_T4);
+  link_check_read("TX_CODE_NEXT after a refused write", PLM_REG_TX_CODE_NEXT, 32'h1,
+                  32'(PLM_CODE_T4));
+  link_check_read("IRQ_STATUS.TX_REFUSED", PLM_REG_IRQ_STATUS, link_irq(PLM_IRQ_TX_REFUSED),
+                  link_irq(PLM_IRQ_TX_REFUSED));
+  write_reg(PLM_REG_IRQ_STATUS, link_irq(PLM_IRQ_TX_REFUSED));
+  link_check_tx_status("after clearing TX_REFUSED", 1'b1, 1'b0, PLM_CODE_T3, PLM_CODE_T4);
+
+  // Refuse both switch registers in mid-countdown
+  link_run(commit_edge(10) + 100, 1'b0);
+  write_reg(PLM_REG_TX_CODE_NEXT, 32'(PLM_CODE_T3));
+  link_check_tx_status("after a mid-countdown TX_CODE_NEXT", 1'b1, 1'b1, PLM_CODE_T3, PLM_CODE_T4);
+  link_check_read("TX_CODE_NEXT in mid-countdown", PLM_REG_TX_CODE_NEXT, 32'h1, 32'(PLM_CODE_T4));
+  write_reg(PLM_REG_IRQ_STATUS, link_irq(PLM_IRQ_TX_REFUSED));
+  write_reg(PLM_REG_TX_SWITCH_AT, 32'(target + 5));
+  link_check_read("TX_SWITCH_AT after a refused write", PLM_REG_TX_SWITCH_AT, 32'hFFFF,
+                  32'(target));
+  link_check_read("TX_STATUS.frames_to_go in mid-countdown", PLM_REG_TX_STATUS,
+                  32'(((1 << LINK_TX_TO_GO_BITS) - 1) << LINK_TX_TO_GO_LSB) | 32'h3,
+                  (32'(target - frame_at(last_done + 1)) << LINK_TX_TO_GO_LSB) | 32'h3);
+  write_reg(PLM_REG_IRQ_STATUS, link_irq(PLM_IRQ_TX_REFUSED));
+
+  // Refuse a write in the last pending cycle, one edge before the switch frame commits
+  link_run(commit_edge(target) - 40, 1'b0);
+  write_at(commit_edge(target) - 1, PLM_REG_TX_CODE_NEXT, 32'(PLM_CODE_T3));
+  link_check_tx_status("at the switch frame", 1'b0, 1'b1, PLM_CODE_T4, PLM_CODE_T4);
+  link_check_read("TX_CODE_NEXT after the last pending cycle", PLM_REG_TX_CODE_NEXT, 32'h1,
+                  32'(PLM_CODE_T4));
+  link_check_read("IRQ_STATUS at the switch frame", PLM_REG_IRQ_STATUS,
+                  link_irq(PLM_IRQ_TX_REFUSED) | link_irq(PLM_IRQ_TX_SWITCHED),
+                  link_irq(PLM_IRQ_TX_REFUSED) | link_irq(PLM_IRQ_TX_SWITCHED));
+  link_clear_irq();
+
+  // Arm a switch back to T3, then write in the commit cycle of its switch frame
+  link_run(commit_edge(target) + 200, 1'b1);
+  link_arm(PLM_CODE_T3, SWITCH_MIN, second_target);
+  link_run(commit_edge(second_target) - 40, 1'b1);
+  write_at(commit_edge(second_target), PLM_REG_TX_CODE_NEXT, 32'(PLM_CODE_T4));
+  link_check_tx_status("after a write in the switch frame commit cycle", 1'b0, 1'b0, PLM_CODE_T3,
+                       PLM_CODE_T3);
+  link_check_read("TX_CODE_NEXT after the switch frame commit cycle", PLM_REG_TX_CODE_NEXT, 32'h1,
+                  32'(PLM_CODE_T4));
+  read_reg(PLM_REG_IRQ_STATUS, data);
+  if (data[PLM_IRQ_TX_REFUSED]) fail("a write in the switch frame commit cycle was refused");
+  link_run(frame_end_edge(last_frame), 1'b1);
+endtask
+
+// Two slips of one kind, far apart, at the target rate of the code
+task automatic test_link_slip(plm_code_e code, bit drop);
+  longint last_frame = 28;
+  longint position;
+  link_limit(last_frame, 0);
+  link_shift = longint'(random_below(random_state, PLM_W));
+  link_start_offset = int'(link_shift);
+  for (int i = 0; i < 2; i++) begin
+    position = link_bit(8 + 9 * i, longint'(random_below(random_state, 32'(LINK_FRAME_BITS))));
+    if (drop) link_drop(position);
+    else link_insert(position);
+  end
+  link_start(code, link_start_offset, code == PLM_CODE_T4 ? 3.0e-3 : 2.0e-3, 1'b0);
+  link_finish_slips(last_frame);
+endtask
+
+// Check lock, slip count and the slip interrupt at the end of a slip test
+task automatic link_finish_slips(longint last_frame);
+  link_run(commit_edge(6), 1'b0);
+  link_clear_irq();
+  link_run(frame_end_edge(last_frame), 1'b1);
+  link_check_slips(link_slips);
+  link_check_read("IRQ_STATUS after the slips", PLM_REG_IRQ_STATUS,
+                  link_irq(PLM_IRQ_RX_SLIP) | link_irq(PLM_IRQ_RX_LOCK_CHANGE),
+                  link_slips != 0 ? link_irq(PLM_IRQ_RX_SLIP) : 32'h0);
+endtask
+
+// Slip across word boundaries in both codes, at bits 0 and 511 of a word
+task automatic test_link_slip_word_edge();
+  longint last_frame = 40;
+  longint target;
+  link_limit(last_frame, 0);
+  link_shift = 0;
+
+  // Drop the first bit of frame 5, then insert at the first bit of frame 9, now at bit 511
+  link_drop(link_bit(5, 0));
+  link_insert(link_bit(9, 0));
+
+  // In T4, drop at bit 511 and insert at bit 0 of words inside frames 28 and 32
+  link_drop(link_word(28, 100 * PLM_W) * PLM_W + PLM_W - 1);
+  link_insert(link_word(32, 300 * PLM_W) * PLM_W);
+  link_start(PLM_CODE_T3, 0, 1.0e-3, 1'b0);
+  link_run(commit_edge(9) + 100, 1'b0);
+  link_arm(PLM_CODE_T4, SWITCH_MIN, target);
+  if (target >= 28) fail($sformatf("switch target %0d is too late for the T4 slips", target));
+  link_finish_slips(last_frame);
+endtask
+
+// Slips of random kind at random places, several frames apart
+task automatic test_link_slip_random();
+  longint last_frame = 34;
+  link_limit(last_frame, 0);
+  link_shift = longint'(random_below(random_state, PLM_W));
+  link_start_offset = int'(link_shift);
+  for (int i = 0; i < 4; i++) link_random_slip(6 + 6 * i + random_offset(0, 2));
+  link_start(PLM_CODE_T4, link_start_offset, 3.0e-3, 1'b0);
+  link_finish_slips(last_frame);
+endtask
+
+// Slip during a switch countdown, once with the switch frame as the slip block
+task automatic test_link_slip_pending();
+  longint last_frame = 32;
+  longint switch_frame = 5 + SWITCH_MIN;
+  longint target;
+  link_limit(last_frame, 0);
+  link_shift = longint'(random_below(random_state, PLM_W));
+  link_start_offset = int'(link_shift);
+  link_drop(link_bit(10, longint'(random_below(random_state, 32'(LINK_FRAME_BITS)))));
+  link_insert(link_bit(switch_frame, -1));
+  link_start(PLM_CODE_T3, link_start_offset, 1.0e-3, 1'b0);
+  link_run(commit_edge(4) + 100, 1'b0);
+  link_arm(PLM_CODE_T4, SWITCH_MIN, target);
+  if (target != switch_frame) fail($sformatf("switch target %0d, wanted %0d", target, switch_frame));
+  link_finish_slips(last_frame);
+  link_check_read("RX_STATUS after the switch", PLM_REG_RX_STATUS,
+                  (32'(1) << LINK_RX_CODE) | (32'(1) << LINK_RX_SWITCH_SEEN) | 32'h1,
+                  (32'(PLM_CODE_T4) << LINK_RX_CODE) | 32'h1);
+endtask
+
+// Count the losses of lock seen by link_run
+int unsigned link_losses = 0;
+bit link_was_locked = 1'b0;
+
+task automatic link_run_losses(longint end_edge);
+  logic   [31:0] status;
+  longint        next;
+  forever begin
+    next = longint'(edge_count) + random_offset(60, 300);
+    if (next >= end_edge) break;
+    wait_edge(next - 2);
+    read_reg(PLM_REG_RX_STATUS, status);
+    if (link_was_locked && !status[RX_STATUS_LOCKED]) begin
+      link_losses++;
+      $display("[%0d] receiver out of lock", last_done);
+    end else if (!link_was_locked && status[RX_STATUS_LOCKED]) begin
+      $display("[%0d] receiver locked", last_done);
+    end
+    link_was_locked = status[RX_STATUS_LOCKED];
+  end
+  wait_edge(end_edge);
+endtask
+
+task automatic link_finish_losses(int unsigned expected);
+  if (link_losses != expected) begin
+    fail($sformatf("receiver lost lock %0d times, expected %0d", link_losses, expected));
+  end
+  link_check_read("RX_STATUS.locked at the end", PLM_REG_RX_STATUS, 32'h1, 32'h1);
+  link_check_slips(0);
+endtask
+
+// Invert the line from some bits before a frame until a later frame starts
+function automatic void link_garbage(longint first_frame, longint end_frame);
+  longint first = link_bit(first_frame, -1000);
+  u_channel.set_burst(first, int'(link_bit(end_frame, 0) - first));
+  $display("[%0d] line inverted from bit %0d, frames %0d to %0d", edge_count, first, first_frame,
+           end_frame - 1);
+endfunction
+
+// Lose lock to a jump and to a stretch of inverted line, and relock both times
+task automatic test_link_loss_relock();
+  longint last_frame = 36;
+  link_limit(last_frame, 0);
+  link_shift = longint'(random_below(random_state, PLM_W));
+  link_start_offset = int'(link_shift);
+  u_channel.jump(link_bit(6, longint'(random_below(random_state, 32'(LINK_FRAME_BITS)))),
+                 LINK_JUMP_BITS);
+  link_shift -= LINK_JUMP_BITS;
+  link_garbage(20, 24);
+  link_start(PLM_CODE_T3, link_start_offset, 1.0e-3, 1'b0);
+  link_run_losses(frame_end_edge(last_frame));
+  link_finish_losses(2);
+endtask
+
+// Take a switch while the receiver hunts
+task automatic test_link_switch_unlocked();
+  longint last_frame = 34;
+  longint target;
+  link_limit(last_frame, 0);
+  link_shift = longint'(random_below(random_state, PLM_W));
+  link_start_offset = int'(link_shift);
+  link_garbage(16, 22);
+  link_start(PLM_CODE_T3, link_start_offset, 1.0e-3, 1'b0);
+  link_run_losses(commit_edge(3) + 100);
+  link_arm(PLM_CODE_T4, SWITCH_MIN, target);
+  link_run_losses(frame_end_edge(last_frame));
+  link_finish_losses(1);
+  link_check_read("RX_STATUS code after relock", PLM_REG_RX_STATUS, 32'(1) << LINK_RX_CODE,
+                  32'(PLM_CODE_T4) << LINK_RX_CODE);
+endtask
+
+// False frames in the payload and near the frame start must not move the receiver
+task automatic test_link_false_frame();
+  longint last_frame = 34;
+  longint payload_frame = longint'(400 * PLM_N + 17);
+  logic [31:0] quiet;
+  link_limit(last_frame, 0);
+  link_shift = 0;
+
+  // Complete a false run in the same line word as the true one, at a higher offset
+  for (longint frame = 0; frame < 3; frame++) begin
+    link_false_frame(frame, PLM_OH_BITS, link_copy(frame, PLM_CODE_T4, PLM_CODE_T4, 0));
+  end
+
+  // Carry a false frame with the expected count in every later payload
+  for (longint frame = 5; frame <= last_frame; frame++) begin
+    link_false_frame(frame, payload_frame, link_copy(frame, PLM_CODE_T4, PLM_CODE_T4, 0));
+  end
+
+  // Break every true copy of frame 8 and of frames 12 to 14, leaving the alignment word
+  for (int i = 0; i < PLM_FF_COPIES; i++) begin
+    u_channel.flip(8, 0, PLM_AW_BITS + i * PLM_FF_BITS + LINK_CRC_LSB + 2);
+    for (longint frame = 12; frame < 15; frame++) begin
+      u_channel.flip(frame, 0, PLM_AW_BITS + i * PLM_FF_BITS + LINK_CRC_LSB + 2);
+    end
+  end
+
+  // Move the overhead of frames 20 and 24 by a few bits, with a count that is not expected
+  link_false_frame(20, 1, link_copy(21, PLM_CODE_T3, PLM_CODE_T3, 0));
+  link_false_frame(24, -3, link_copy(25, PLM_CODE_T3, PLM_CODE_T3, 0));
+
+  link_start(PLM_CODE_T3, 0, 0.0, 1'b1);
+  link_run(commit_edge(5), 1'b0);
+  if (!link_seen_lock) fail("receiver not locked by frame 5");
+  link_clear_irq();
+  link_run(frame_end_edge(last_frame), 1'b1);
+  link_check_slips(0);
+  quiet = link_irq(PLM_IRQ_RX_SLIP) | link_irq(PLM_IRQ_RX_LOCK_CHANGE) |
+      link_irq(PLM_IRQ_RX_SWITCH_SEEN) | link_irq(PLM_IRQ_RX_CODE_DISAGREE);
+  link_check_read("IRQ_STATUS after the false frames", PLM_REG_IRQ_STATUS, quiet, 32'h0);
+  link_check_read("RX_STATUS after the false frames", PLM_REG_RX_STATUS, 32'hF, 32'h1);
+endtask
+
+// Acquire and relock with every payload word made of alignment words
+task automatic test_link_align_relock();
+  longint last_frame = 34;
+  link_limit(last_frame, 0);
+  link_shift = longint'(random_below(random_state, PLM_W));
+  link_start_offset = int'(link_shift);
+  u_channel.jump(link_bit(7, longint'(random_below(random_state, 32'(LINK_FRAME_BITS)))),
+                 LINK_JUMP_BITS + 10);
+  link_shift -= LINK_JUMP_BITS + 10;
+  link_garbage(20, 24);
+  u_source.set_pattern(u_source.PATTERN_ALIGN);
+  link_start(PLM_CODE_T4, link_start_offset, 0.0, 1'b0);
+  link_run_losses(commit_edge(15));
+  u_source.set_pattern(u_source.PATTERN_ALIGN_ROTATED);
+  link_run_losses(frame_end_edge(last_frame));
+  link_finish_losses(2);
+endtask
+
+typedef enum int unsigned {
+  LINK_GAPS_BOUNDARY,
+  LINK_GAPS_COUNT,
+  LINK_GAPS_PASS
+} link_gaps_e;
+
+// Long valid gaps at one place of every block, at the target rate of the code
+task automatic test_link_gaps(link_gaps_e place, plm_code_e code);
+  longint      last_frame = 30;
+  longint      total = 0;
+  longint      word;
+  int unsigned cycles;
+  link_shift = longint'(random_below(random_state, PLM_W));
+  link_start_offset = int'(link_shift);
+  for (longint frame = 5; frame < 25; frame++) begin
+    word = link_word(frame, 0);
+    case (place)
+      LINK_GAPS_BOUNDARY: begin
+        word += random_offset(-1, 1);
+        cycles = 100 + random_below(random_state, 301);
+      end
+      LINK_GAPS_COUNT: begin
+        word += random_offset(1, 2);
+        cycles = 100 + random_below(random_state, 801);
+      end
+      default: begin
+        word += random_offset(50, 400);
+        cycles = 100 + random_below(random_state, 301);
+      end
+    endcase
+    u_channel.gap_before(word, cycles);
+    total += cycles;
+  end
+  $display("[%0d] %0d cycles of planned gaps", edge_count, total);
+  link_limit(last_frame, total);
+  link_start(code, link_start_offset, code == PLM_CODE_T4 ? 3.0e-3 : 2.0e-3, 1'b1);
+  link_run(frame_end_edge(last_frame) + total, 1'b1);
+  $display("[%0d] channel left %0d valid gaps", edge_count, u_channel.gap_cycles);
+endtask
+
+// Blocks whose next frame carries no CRC-valid copy after decoding
+task automatic test_link_count_untrusted();
+  longint last_frame = 40;
+  longint target;
+  link_limit(last_frame, 0);
+  link_shift = longint'(random_below(random_state, PLM_W));
+  link_start_offset = int'(link_shift);
+  link_grid(8);
+  link_break_copies(13);
+  link_break_copies(31);
+  link_start(PLM_CODE_T3, link_start_offset, 0.0, 1'b0);
+  u_source.set_gaps(300, 1, 900);
+  u_source.set_flow(u_source.FLOW_GAPS);
+  link_run(commit_edge(10) + 100, 1'b0);
+  link_arm(PLM_CODE_T4, SWITCH_MIN, target);
+  if (target >= 31) fail($sformatf("switch target %0d is too late", target));
+  link_run(frame_end_edge(last_frame), 1'b1);
+endtask
+
+// Blocks with one decoded CRC-valid copy that names the other code
+task automatic test_link_own_code();
+  longint last_frame = 40;
+  longint target;
+  link_limit(last_frame, 0);
+  link_shift = longint'(random_below(random_state, PLM_W));
+  link_start_offset = int'(link_shift);
+  link_own_code(9, 0);
+  link_own_code(31, 2);
+  link_start(PLM_CODE_T3, link_start_offset, 0.0, 1'b0);
+  link_run(commit_edge(5), 1'b0);
+  link_clear_irq();
+  link_run(commit_edge(10) + 100, 1'b1);
+  link_arm(PLM_CODE_T4, SWITCH_MIN, target);
+  if (target >= 31) fail($sformatf("switch target %0d is too late", target));
+  link_run(frame_end_edge(last_frame), 1'b1);
+  link_check_read("IRQ_STATUS.RX_CODE_DISAGREE", PLM_REG_IRQ_STATUS,
+                  link_irq(PLM_IRQ_RX_CODE_DISAGREE), 32'h0);
+  link_check_read("RX_STATUS after the single copies", PLM_REG_RX_STATUS,
+                  32'h1 | (32'(1) << LINK_RX_CODE) | (32'(1) << LINK_RX_DISAGREE),
+                  32'h1 | (32'(PLM_CODE_T4) << LINK_RX_CODE));
+  $display("[%0d] channel changed %0d bits to keep the codewords valid", edge_count,
+           u_channel.coded_bits);
+endtask
+
 // Run the named link test, found stays low for other names
 task automatic run_link_test(string name, output bit found);
   found = 1'b1;
   case (name)
+    "rx_switch_t3_t4": test_link_switch(PLM_CODE_T3, PLM_CODE_T4);
+    "rx_switch_t4_t3": test_link_switch(PLM_CODE_T4, PLM_CODE_T3);
+    "rx_switch_back": test_link_switch_back();
+    "rx_switch_refused": test_link_switch_refused();
+    "rx_switch_unlocked": test_link_switch_unlocked();
+    "rx_slip_drop_t3": test_link_slip(PLM_CODE_T3, 1'b1);
+    "rx_slip_insert_t4": test_link_slip(PLM_CODE_T4, 1'b0);
+    "rx_slip_word_edge": test_link_slip_word_edge();
+    "rx_slip_random": test_link_slip_random();
+    "rx_slip_pending": test_link_slip_pending();
+    "rx_loss_relock": test_link_loss_relock();
+    "rx_false_frame": test_link_false_frame();
+    "rx_align_relock": test_link_align_relock();
+    "rx_gaps_boundary": test_link_gaps(LINK_GAPS_BOUNDARY, PLM_CODE_T3);
+    "rx_gaps_count": test_link_gaps(LINK_GAPS_COUNT, PLM_CODE_T4);
+    "rx_gaps_pass": test_link_gaps(LINK_GAPS_PASS, PLM_CODE_T4);
+    "rx_count_untrusted": test_link_count_untrusted();
+    "rx_own_code": test_link_own_code();
     default: found = 1'b0;
   endcase
 endtask
