@@ -1,9 +1,422 @@
 // Counter, interrupt, injection and reset tests
 
+localparam logic [31:0] CNT_SNAPSHOT = 32'h1;
+localparam logic [31:0] CNT_CLEAR = 32'h2;
+localparam logic [31:0] IRQ_ALL = 32'((1 << PLM_IRQ_COUNT) - 1);
+localparam int unsigned RX_STATUS_DISAGREE = 3;
+
+// Sources the interrupt test must see set
+localparam logic [31:0] IRQ_RAISED = 32'h77;
+
+// Alignment word bit 3 is one and bit 50 is zero
+localparam int unsigned ALIGN_ONE_COL = 3;
+localparam int unsigned ALIGN_ZERO_COL = 50;
+
+// Complete frames held back before the replay reaches the receive line
+localparam int unsigned REPLAY_RESERVE = 8;
+
+int unsigned inject_count = 0;
+int unsigned exact_snapshots = 0;
+
+// Replay of complete transmit frames
+bit replay_on = 1'b0;
+logic [PLM_W-1:0] replay_partial[$];
+logic [PLM_W-1:0] replay_ready[$];
+int unsigned replay_frames = 0;
+
+function automatic void replay_push_oldest();
+  for (int i = 0; i < int'(PLM_WORDS); i++) u_rx_driver.push(1'b1, replay_ready.pop_front());
+endfunction
+
+// Record the line, releasing a frame once the reserve behind it is complete
+always @(posedge clk) begin
+  if (replay_on && tx_line_valid) begin
+    replay_partial.push_back(tx_line_data);
+    if (replay_partial.size() == PLM_WORDS) begin
+      foreach (replay_partial[i]) replay_ready.push_back(replay_partial[i]);
+      replay_partial.delete();
+      replay_frames++;
+      if (replay_ready.size() > REPLAY_RESERVE * PLM_WORDS) replay_push_oldest();
+    end
+  end
+end
+
+// Stop recording and send every complete frame, dropping a partial one
+function automatic void replay_flush();
+  replay_on = 1'b0;
+  replay_partial.delete();
+  while (replay_ready.size() != 0) replay_push_oldest();
+endfunction
+
+function automatic logic [31:0] irq_bit(plm_irq_e source);
+  return 32'(1) << source;
+endfunction
+
+// Read the six counter snapshots
+task automatic read_counters();
+  read_only(PLM_REG_CNT_CORR_ONES);
+  read_only(PLM_REG_CNT_CORR_ZEROS);
+  read_only(PLM_REG_CNT_FAILED_CW);
+  read_only(PLM_REG_CNT_BAD_BLOCKS);
+  read_only(PLM_REG_CNT_SLIPS);
+  read_only(PLM_REG_CNT_SKIPPED);
+endtask
+
+task automatic snapshot_counters(logic [31:0] request);
+  write_reg(PLM_REG_CNT_CTRL, request);
+  read_counters();
+endtask
+
+// Take a snapshot that the checker must find exact
+task automatic exact_snapshot_at(longint done_edge);
+  write_at(done_edge, PLM_REG_CNT_CTRL, CNT_SNAPSHOT);
+  read_counters();
+  exact_snapshots++;
+  u_trace.metadata("ctrl_exact_snapshots", $sformatf("%0d", exact_snapshots));
+  $display("[%0d] counter snapshot %0d in a quiet stretch", done_edge, exact_snapshots);
+endtask
+
+// Snapshot back to back, with or without a clear, until the given edge
+task automatic snapshot_until(longint end_edge, logic [31:0] request);
+  int unsigned count = 0;
+  while (longint'(edge_count) + 16 < end_edge) begin
+    snapshot_counters(request);
+    count++;
+  end
+  $display("[%0d] %0d snapshots with CNT_CTRL %0h", edge_count, count, request);
+endtask
+
+// Arm a flip for the given frame from inside the frame before it
+task automatic inject_in(longint frame, int unsigned row, int unsigned col);
+  longint done_edge;
+  string  place;
+  done_edge = commit_edge(frame - 1) + random_offset(20, FRAME_EDGES - 20);
+  if (done_edge < longint'(edge_count) + 4) done_edge = longint'(edge_count) + 4;
+  if (done_edge >= commit_edge(frame)) begin
+    fail($sformatf("no room to arm a flip for frame %0d", frame));
+  end
+  write_at(done_edge, PLM_REG_TX_INJECT, inject_value(row, col));
+  if (last_error !== 1'b0) fail("TX_INJECT write got PSLVERR");
+  place = $sformatf("%0d %0d %0d", frame, row, col);
+  u_trace.metadata($sformatf("inject_%0d", inject_count), place);
+  inject_count++;
+  $display("[%0d] flip armed for frame %0d, row %0d, column %0d", done_edge, frame, row, col);
+endtask
+
+// Poll IRQ_STATUS and RX_STATUS in turn, back to back, until the given edge
+task automatic poll_status_until(longint end_edge);
+  while (longint'(edge_count) + 4 < end_edge) begin
+    read_only(PLM_REG_IRQ_STATUS);
+    read_only(PLM_REG_RX_STATUS);
+  end
+endtask
+
+// Clear interrupt sources and read the result
+task automatic clear_irq(logic [31:0] sources);
+  write_reg(PLM_REG_IRQ_STATUS, sources);
+  read_only(PLM_REG_IRQ_STATUS);
+endtask
+
+// Change the channel error rate without restarting its gearbox
+function automatic void set_channel_ber(real ber);
+  u_channel.bit_error_rate = ber;
+  u_channel.next_error = u_channel.draw_error_gap();
+  $display("[%0d] channel: BER %0.2e", edge_count, ber);
+endfunction
+
+// Resume the paused channel so that its first word is sampled at the given edge
+task automatic resume_channel_at(longint word_edge);
+  fork
+    begin
+      automatic longint release_edge = word_edge - 2;
+      wait_edge(release_edge);
+      @(negedge clk);
+      u_channel.pause_output(1'b0);
+    end
+  join_none
+endtask
+
+// Single flips in the overhead, the parity and the payload, then one in every frame
+task automatic test_ctrl_inject(plm_code_e code);
+  int unsigned parity;
+  int unsigned row;
+  longint last_frame = 64;
+  parity = code == PLM_CODE_T3 ? PLM_PAR_T3 : PLM_PAR_T4;
+  max_edges = (last_frame + 4) * FRAME_EDGES;
+  rx_start(code, 5, 0, 0.0, 0);
+  u_trace.metadata("ctrl_end_to_end", "1");
+  u_trace.metadata("ctrl_exact_snapshots", "0");
+
+  // One flip in the alignment word, counted alone
+  inject_in(5, 0, ALIGN_ONE_COL);
+  read_only(PLM_REG_TX_INJECT);
+  rx_run_until(commit_edge(16));
+  exact_snapshot_at(commit_edge(16) + 100);
+  inject_in(18, 0, ALIGN_ZERO_COL);
+  rx_run_until(commit_edge(28));
+  exact_snapshot_at(commit_edge(28) + 200);
+
+  // Frame-field copies, parity columns and the last bit
+  inject_in(30, 0, PLM_AW_BITS + random_below(random_state, PLM_FF_BITS));
+  inject_in(31, 0, PLM_AW_BITS + PLM_FF_BITS + random_below(random_state, PLM_FF_BITS));
+  inject_in(32, 0, PLM_AW_BITS + 2 * PLM_FF_BITS + random_below(random_state, PLM_FF_BITS));
+  inject_in(34, 0, PLM_N - 1 - random_below(random_state, parity));
+  row = 1 + random_below(random_state, PLM_N - 1);
+  inject_in(36, row, PLM_N - 1 - random_below(random_state, parity));
+  inject_in(38, PLM_N - 1, PLM_N - 1);
+  snapshot_counters(CNT_SNAPSHOT);
+
+  // A flip in every frame
+  for (longint frame = 40; frame < 52; frame++) begin
+    row = random_below(random_state, PLM_N);
+    inject_in(frame, row, random_below(random_state, PLM_N));
+  end
+  rx_run_until(commit_edge(63));
+  exact_snapshot_at(commit_edge(63) + 300);
+  rx_run_until(frame_end_edge(last_frame));
+endtask
+
+// Counters against the model, with snapshots and clears in the middle of corrections
+task automatic test_ctrl_rx_count(plm_code_e code, real ber);
+  longint last_frame = 50;
+  max_edges = (last_frame + 4) * FRAME_EDGES;
+
+  // Five whole rows inverted in frame 12 leave codewords and blocks that cannot be corrected
+  u_channel.set_burst(12 * longint'(PLM_N) * longint'(PLM_N) + 100 * longint'(PLM_N), 5 * PLM_N);
+  rx_start(code, 5, 0, 0.0, 0);
+  u_trace.metadata("rx_clean_after_startup", "0");
+  u_trace.metadata("ctrl_end_to_end", "1");
+  u_trace.metadata("ctrl_exact_snapshots", "0");
+  rx_run_until(commit_edge(5));
+
+  // Random errors with snapshot and clear together
+  set_channel_ber(ber);
+  snapshot_until(commit_edge(15), CNT_SNAPSHOT | CNT_CLEAR);
+  set_channel_ber(0.0);
+  rx_run_until(commit_edge(28));
+
+  // Snapshot in the quiet stretch, clear there and read zero
+  exact_snapshot_at(commit_edge(28) + 50);
+  write_reg(PLM_REG_CNT_CTRL, CNT_CLEAR);
+  read_counters();
+  exact_snapshot_at(longint'(edge_count) + 20);
+
+  // Random errors again with snapshots alone, two clean frames after the exact snapshots
+  rx_run_until(commit_edge(30));
+  set_channel_ber(ber);
+  snapshot_until(commit_edge(35), CNT_SNAPSHOT);
+  set_channel_ber(0.0);
+  rx_run_until(commit_edge(49));
+  exact_snapshot_at(commit_edge(49) + 100);
+  rx_run_until(frame_end_edge(last_frame));
+endtask
+
+// Every interrupt source that the ports can raise, with irq_o checked against each status read
+task automatic test_ctrl_irq();
+  longint last_frame = 48;
+  longint target;
+  longint reset_end;
+  max_edges = (last_frame + 4) * FRAME_EDGES;
+  write_reg(PLM_REG_IRQ_ENABLE, IRQ_ALL);
+  read_only(PLM_REG_IRQ_STATUS);
+  rx_start(PLM_CODE_T3, 5, 0, 0.0, 0);
+  u_trace.metadata("rx_clean_after_startup", "0");
+  u_trace.metadata("ctrl_irq_sources", $sformatf("%02h", IRQ_RAISED));
+
+  // Refused write
+  write_reg(PLM_REG_TX_SWITCH_AT, 32'(frame_at(longint'(edge_count) + 2)));
+  read_only(PLM_REG_IRQ_STATUS);
+  clear_irq(irq_bit(PLM_IRQ_TX_REFUSED));
+
+  // Lock
+  wait_edge(commit_edge(2));
+  poll_status_until(commit_edge(3) + 100);
+  clear_irq(irq_bit(PLM_IRQ_RX_LOCK_CHANGE));
+
+  // Announced switch seen by the receiver
+  arm_switch(PLM_CODE_T4, PLM_SWITCH_MIN, target);
+  poll_status_until(commit_edge(frame_at(longint'(edge_count)) + 2) + 100);
+  clear_irq(irq_bit(PLM_IRQ_RX_SWITCH_SEEN));
+
+  // Lock block delivered with tuser, with the enables changed on the way
+  wait_edge(commit_edge(8) + 200);
+  write_reg(PLM_REG_IRQ_ENABLE, irq_bit(PLM_IRQ_RX_BAD_BLOCK));
+  poll_status_until(commit_edge(10) + 200);
+  write_reg(PLM_REG_IRQ_ENABLE, 32'h0);
+  read_only(PLM_REG_IRQ_STATUS);
+  write_reg(PLM_REG_IRQ_ENABLE, IRQ_ALL);
+  read_only(PLM_REG_IRQ_STATUS);
+  clear_irq(irq_bit(PLM_IRQ_RX_BAD_BLOCK));
+
+  // Clear TX_SWITCHED in the cycle it is set, then after
+  rx_run_until(commit_edge(target) - 30);
+  read_only(PLM_REG_IRQ_STATUS);
+  write_at(commit_edge(target), PLM_REG_IRQ_STATUS, irq_bit(PLM_IRQ_TX_SWITCHED));
+  read_only(PLM_REG_IRQ_STATUS);
+  read_only(PLM_REG_TX_STATUS);
+  clear_irq(irq_bit(PLM_IRQ_TX_SWITCHED));
+
+  // Restart the transmitter in T3 right after the last word of a frame, so the copies override
+  rx_run_until(commit_edge(target + 4) - 20);
+  write_at(commit_edge(target + 4) + COMMIT_LEAD - 1, PLM_REG_CTRL, CTRL_TX_RESET);
+  tx_hold_from = last_done + 1;
+  tx_start = NEVER;
+  write_reg(PLM_REG_TX_CODE_NEXT, 32'(PLM_CODE_T3));
+  soft_reset_off();
+  poll_status_until(commit_edge(2));
+  clear_irq(irq_bit(PLM_IRQ_RX_CODE_DISAGREE));
+  read_only(PLM_REG_RX_STATUS);
+  rx_run_until(commit_edge(10));
+  poll_status_until(commit_edge(11));
+  clear_irq(IRQ_ALL);
+
+  // Receive soft reset, then relock
+  write_reg(PLM_REG_CTRL, CTRL_RX_RESET);
+  $display("[%0d] receive soft reset set", last_done);
+  read_only(PLM_REG_IRQ_STATUS);
+  read_only(PLM_REG_RX_STATUS);
+  rx_run_until(longint'(edge_count) + 300);
+  u_channel.pause_output(1'b1);
+  write_reg(PLM_REG_CTRL, 32'h0);
+  reset_end = last_done + 1;
+  resume_channel_at(reset_end + 1);
+  $display("[%0d] receive soft reset cleared, reset ends at edge %0d", last_done, reset_end);
+  read_only(PLM_REG_IRQ_STATUS);
+  poll_status_until(longint'(edge_count) + 4 * FRAME_EDGES);
+  rx_run_until(frame_end_edge(last_frame - target - 4));
+endtask
+
+// Transmit soft reset in mid-frame while the receiver takes a replay of earlier frames
+task automatic test_ctrl_reset_tx();
+  longint last_frame = 14;
+  longint reset_frame = 20;
+  logic [31:0] data;
+  max_edges = (reset_frame + last_frame + 4) * FRAME_EDGES;
+  write_reg(PLM_REG_IRQ_ENABLE, IRQ_ALL);
+  write_reg(PLM_REG_RX_PASSES, 32'h4);
+  u_trace.metadata("rx_passes", "4");
+  u_trace.metadata("rx_clean_after_startup", "1");
+  u_trace.metadata("ctrl_exact_snapshots", "0");
+  u_source.set_flow(u_source.FLOW_SATURATE);
+  wait_edge(commit_edge(0) + 5);
+  replay_on = 1'b1;
+
+  // Reset the transmitter with the receiver locked and delivering
+  run_until(commit_edge(reset_frame) + 211);
+  read_only(PLM_REG_RX_STATUS);
+  replay_flush();
+  $display("[%0d] %0d frames replayed, receive line runs on", edge_count, replay_frames);
+  soft_reset_on();
+  read_reg(PLM_REG_TX_STATUS, data);
+  check_value("TX_STATUS in soft reset", data & ~(32'(1) << STATUS_REFUSED), 32'h0);
+  read_only(PLM_REG_RX_STATUS);
+  read_only(PLM_REG_IRQ_ENABLE);
+  read_only(PLM_REG_IRQ_STATUS);
+  rx_run_until(longint'(edge_count) + 150);
+
+  // Client word and register read at the first edge after the reset
+  soft_reset_off();
+  expect_accept_at = tx_start + 1;
+  read_only(PLM_REG_TX_STATUS);
+  if (last_done != tx_start + 1) fail($sformatf("read completed at edge %0d", last_done));
+  read_only(PLM_REG_RX_STATUS);
+  rx_run_until(commit_edge(1));
+  read_only(PLM_REG_IRQ_STATUS);
+  rx_run_until(commit_edge(last_frame));
+  if (!u_rx_driver.idle()) fail("replay still running at the end");
+  snapshot_counters(CNT_SNAPSHOT);
+  run_until(frame_end_edge(last_frame));
+endtask
+
+// Receive soft reset in mid-traffic with the counters and the transmitter running on
+task automatic test_ctrl_reset_rx();
+  longint last_frame = 40;
+  longint reset_end;
+  logic [31:0] data;
+  max_edges = (last_frame + 4) * FRAME_EDGES;
+  write_reg(PLM_REG_IRQ_ENABLE, IRQ_ALL);
+  rx_start(PLM_CODE_T4, 3, 0, 0.0, 0);
+  u_trace.metadata("ctrl_end_to_end", "1");
+  u_trace.metadata("ctrl_exact_snapshots", "0");
+  rx_run_until(commit_edge(5));
+  set_channel_ber(1.0e-3);
+  rx_run_until(commit_edge(9));
+  set_channel_ber(0.0);
+  rx_run_until(commit_edge(22));
+  exact_snapshot_at(commit_edge(22) + 10);
+
+  // Hold the receiver in reset while words keep arriving, then stop the line just before the end
+  write_reg(PLM_REG_CTRL, CTRL_RX_RESET);
+  $display("[%0d] receive soft reset set", last_done);
+  read_reg(PLM_REG_RX_STATUS, data);
+  check_value("RX_STATUS in receive reset", data, 32'h0);
+  read_reg(PLM_REG_RX_PASSES, data);
+  check_value("RX_PASSES in receive reset", data, 32'h3);
+  read_reg(PLM_REG_IRQ_ENABLE, data);
+  check_value("IRQ_ENABLE in receive reset", data, IRQ_ALL);
+  exact_snapshot_at(longint'(edge_count) + 20);
+  read_only(PLM_REG_IRQ_STATUS);
+  rx_run_until(longint'(edge_count) + 600);
+  u_channel.pause_output(1'b1);
+  rx_run_until(longint'(edge_count) + 100);
+
+  // Line word and register read at the first edge after the reset
+  write_reg(PLM_REG_CTRL, 32'h0);
+  reset_end = last_done + 1;
+  resume_channel_at(reset_end + 1);
+  $display("[%0d] receive soft reset cleared, reset ends at edge %0d", last_done, reset_end);
+  read_only(PLM_REG_RX_STATUS);
+  if (last_done != reset_end + 1) fail($sformatf("read completed at edge %0d", last_done));
+  rx_run_until(commit_edge(38));
+  exact_snapshot_at(commit_edge(38) + 10);
+  rx_run_until(frame_end_edge(last_frame));
+endtask
+
+// Pulse rst_ni in mid-traffic with both directions running
+task automatic test_ctrl_reset_hard();
+  longint last_frame = 22;
+  longint reset_end;
+  logic [31:0] data;
+  max_edges = (12 + last_frame + 4) * FRAME_EDGES;
+  write_reg(PLM_REG_IRQ_ENABLE, IRQ_ALL);
+  rx_start(PLM_CODE_T4, 5, 0, 0.0, 0);
+  u_trace.metadata("ctrl_exact_snapshots", "0");
+  set_channel_ber(1.0e-3);
+  rx_run_until(commit_edge(12) + 77);
+  snapshot_counters(CNT_SNAPSHOT);
+
+  // Hold the line back across the reset so that a word arrives at the first edge after it
+  u_channel.pause_output(1'b1);
+  hard_reset_pulse(3, reset_end);
+  resume_channel_at(reset_end + 1);
+  expect_accept_at = reset_end + 1;
+  read_reg(PLM_REG_RX_STATUS, data);
+  if (last_done != reset_end + 1) fail($sformatf("first access completed at edge %0d", last_done));
+  check_value("RX_STATUS after rst_ni", data, 32'h0);
+  read_reg(PLM_REG_IRQ_STATUS, data);
+  check_value("IRQ_STATUS after rst_ni", data, 32'h0);
+  read_reg(PLM_REG_RX_PASSES, data);
+  check_value("RX_PASSES after rst_ni", data, 32'(PLM_RX_PASSES_RESET));
+  read_counters();
+  write_reg(PLM_REG_IRQ_ENABLE, IRQ_ALL);
+  set_channel_ber(0.0);
+  rx_run_until(commit_edge(last_frame));
+  exact_snapshot_at(commit_edge(last_frame) + 10);
+  rx_run_until(frame_end_edge(last_frame));
+endtask
+
 // Run the named control test, found stays low for other names
 task automatic run_ctrl_test(string name, output bit found);
   found = 1'b1;
   case (name)
+    "ctrl_inject_t3": test_ctrl_inject(PLM_CODE_T3);
+    "ctrl_inject_t4": test_ctrl_inject(PLM_CODE_T4);
+    "ctrl_rx_count_t3": test_ctrl_rx_count(PLM_CODE_T3, 1.5e-3);
+    "ctrl_rx_count_t4": test_ctrl_rx_count(PLM_CODE_T4, 2.0e-3);
+    "ctrl_irq": test_ctrl_irq();
+    "ctrl_reset_tx": test_ctrl_reset_tx();
+    "ctrl_reset_rx": test_ctrl_reset_rx();
+    "ctrl_reset_hard": test_ctrl_reset_hard();
     default: found = 1'b0;
   endcase
 endtask

@@ -1,0 +1,633 @@
+# Counter, interrupt, injection and end-to-end trace check
+
+from dataclasses import dataclass, field, fields as dataclass_fields, replace
+
+import numpy as np
+
+from . import channel, frame, rxline, window
+from .rxcheck import RxCheck
+from .txcheck import TxCheck
+
+BLOCK_BITS = frame.N * frame.N
+
+# Raised by model versions that stop at a line they do not follow
+NOT_MODELLED = getattr(rxline, "NotModelled", ())
+
+REG_CTRL = 0x004
+REG_IRQ_STATUS = 0x008
+REG_IRQ_ENABLE = 0x00C
+REG_RX_PASSES = 0x020
+REG_RX_STATUS = 0x024
+REG_CNT_CTRL = 0x028
+CTRL_RX_RESET = 1 << 1
+CNT_SNAPSHOT = 1 << 0
+CNT_CLEAR = 1 << 1
+PASSES_RESET = 5
+PASSES_MASK = 0x7
+
+COUNTERS = {
+    0x030: "corr_ones",
+    0x034: "corr_zeros",
+    0x038: "failed_cw",
+    0x03C: "bad_blocks",
+    0x040: "slips",
+    0x044: "skipped",
+}
+COUNTER_NAMES = list(COUNTERS.values())
+
+IRQ_MASK = 0xFF
+IRQ_TX_REFUSED = 0
+IRQ_TX_SWITCHED = 1
+IRQ_RX_LOCK_CHANGE = 2
+IRQ_RX_SLIP = 3
+IRQ_RX_SWITCH_SEEN = 4
+IRQ_RX_CODE_DISAGREE = 5
+IRQ_RX_BAD_BLOCK = 6
+IRQ_CNT_SATURATED = 7
+STATUS_LOCKED = 0
+STATUS_SWITCH_SEEN = 2
+STATUS_DISAGREE = 3
+
+# Periods around a snapshot in which the receiver may be, given the words it has taken.
+# Delivery runs up to 7.5 periods behind the line, and the boundary may lead the first word
+# of a block by half a period, as the receive checker assumes.
+PERIODS_BEHIND = 3
+PERIODS_AHEAD = 1
+
+# Edges by which an interrupt status bit may be set apart from the status bit or client
+# word that shows the same event
+EVENT_SLACK = 2
+DELIVERY_SLACK = 16
+
+
+@dataclass
+class RxEpoch:
+    start: int
+    hardware: int
+    end: int = None
+    passes: int = PASSES_RESET
+    words: list = field(default_factory=list)
+    edges: list = field(default_factory=list)
+    beats: list = field(default_factory=list)
+    beat_edges: list = field(default_factory=list)
+    result: object = None
+    history: dict = field(default_factory=dict)
+    final: dict = None
+
+    def words_before(self, edge):
+        """Valid line words the receiver took before the given edge."""
+        return int(np.searchsorted(np.asarray(self.edges, dtype=np.int64), edge, side="left"))
+
+
+@dataclass
+class Window:
+    low: int
+    high: int
+    required: bool
+    what: str
+
+
+class _RecordingDecoder(window.WindowDecoder):
+    """Window decoder that keeps the counters after every period."""
+
+    latest = None
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.history = {}
+        _RecordingDecoder.latest = self
+
+    def start_period(self, period):
+        deliveries = super().start_period(period)
+        self.history[period] = replace(self.counters)
+        return deliveries
+
+
+def _counter_dict(counters):
+    values = {name: 0 for name in COUNTER_NAMES}
+    if counters is None:
+        return values
+    for item in dataclass_fields(counters):
+        if item.name in values:
+            values[item.name] = int(getattr(counters, item.name))
+    return values
+
+
+def _model_run(stream, passes):
+    """Model result of one epoch with its counters after every period."""
+    saved = rxline.WindowDecoder
+    rxline.WindowDecoder = _RecordingDecoder
+    _RecordingDecoder.latest = None
+    try:
+        result = rxline.receive_stream(stream, passes)
+    finally:
+        rxline.WindowDecoder = saved
+    decoder = _RecordingDecoder.latest
+    history = {} if decoder is None or result is None else dict(decoder.history)
+    return result, history
+
+
+class CtrlCheck:
+    def __init__(self, trace, log=print):
+        self.trace = trace
+        self.log = log
+        self.failures = []
+        self.epochs = []
+        self.hardware_resets = []
+        self.rx_reset_edges = []
+
+    def fail(self, text):
+        self.failures.append(f"{self.trace.name}: {text}")
+
+    def run(self):
+        self.log(f"check_ctrl: test {self.trace.name}, {len(self.trace.records)} records up to edge "
+                 f"{self.trace.end_edge}")
+        for name, checker in (("transmit", TxCheck), ("receive", RxCheck)):
+            found = checker(self.trace).run()
+            self.log(f"check_ctrl: {name} checker reports {len(found)} failures")
+            self.failures += [f"{name} checker: {text}" for text in found]
+        self.split()
+        for number, epoch in enumerate(self.epochs):
+            self.model_epoch(number, epoch)
+        self.check_counters()
+        self.check_injections()
+        self.check_end_to_end()
+        self.check_interrupts()
+        return self.failures
+
+    # Receive epochs and their model results
+
+    def split(self):
+        hardware = -1
+        rx_reset = False
+        passes = PASSES_RESET
+        epoch = None
+        pending_start = None
+        pending_close = None
+
+        def close(edge):
+            nonlocal epoch
+            if epoch is not None:
+                epoch.end = edge
+                self.epochs.append(epoch)
+            epoch = None
+
+        for record in self.trace.records:
+            edge = record.edge
+            if pending_close is not None and edge > pending_close:
+                close(pending_close)
+                pending_close = None
+            if pending_start is not None and edge >= pending_start:
+                epoch = RxEpoch(pending_start, hardware, passes=passes)
+                pending_start = None
+
+            if record.kind == "H":
+                if record.fields[0] == "0":
+                    if pending_close is not None:
+                        close(pending_close)
+                        pending_close = None
+                    close(edge - 1)
+                    pending_start = None
+                    rx_reset = False
+                    passes = PASSES_RESET
+                    self.hardware_resets.append(edge)
+                else:
+                    hardware += 1
+                    if not rx_reset:
+                        pending_start = edge + 1
+            elif record.kind == "W" and record.fields[2] == "0":
+                address = int(record.fields[0], 16) & ~0x3
+                data = int(record.fields[1], 16)
+                if address == REG_CTRL:
+                    wanted = bool(data & CTRL_RX_RESET)
+                    if wanted and not rx_reset:
+                        pending_close = edge
+                        pending_start = None
+                        self.rx_reset_edges.append(edge)
+                    elif not wanted and rx_reset:
+                        pending_start = edge + 2
+                        self.rx_reset_edges.append(edge)
+                    rx_reset = wanted
+                elif address == REG_RX_PASSES:
+                    passes = data & PASSES_MASK
+                    if epoch is not None and epoch.words:
+                        self.fail(f"edge {edge}: RX_PASSES changes inside a receive epoch, which this "
+                                  f"checker does not follow")
+                    elif epoch is not None:
+                        epoch.passes = passes
+            elif record.kind == "I" and epoch is not None:
+                epoch.words.append(int(record.fields[0], 16))
+                epoch.edges.append(edge)
+            elif record.kind == "X" and epoch is not None:
+                epoch.beats.append((int(record.fields[0], 16), int(record.fields[1]), int(record.fields[2])))
+                epoch.beat_edges.append(edge)
+        if pending_close is not None:
+            close(pending_close)
+        close(self.trace.end_edge)
+
+    def model_epoch(self, number, epoch):
+        if not epoch.words:
+            return
+        stream = channel.words_to_stream(epoch.words)
+        try:
+            epoch.result, epoch.history = _model_run(stream, epoch.passes)
+        except NOT_MODELLED as error:
+            self.fail(f"receive epoch {number}: the model cannot decide this line ({error})")
+            return
+        if epoch.result is None:
+            self.log(f"check_ctrl: receive epoch {number} (edges {epoch.start} to {epoch.end}) never locks")
+            return
+        epoch.final = _counter_dict(epoch.result.counters)
+        self.log(f"check_ctrl: receive epoch {number} (edges {epoch.start} to {epoch.end}), "
+                 f"{len(epoch.words)} line words, lock block at bit {epoch.result.lock_bit}, "
+                 f"model counters {epoch.final}")
+
+    def counters_after(self, epoch, period):
+        """Model counters once the given period has started, zero before lock."""
+        if epoch.result is None or period < 0:
+            return {name: 0 for name in COUNTER_NAMES}
+        known = [index for index in epoch.history if index <= period]
+        if not known:
+            values = {name: 0 for name in COUNTER_NAMES}
+        elif max(known) == max(epoch.history):
+            values = dict(epoch.final)
+        else:
+            values = _counter_dict(epoch.history[max(known)])
+            values["slips"] = 0 if epoch.final["slips"] == 0 else None
+        return values
+
+    def epoch_range(self, epoch, edge):
+        """Lowest and highest model counters of one epoch at an edge."""
+        if epoch.result is None:
+            zero = {name: 0 for name in COUNTER_NAMES}
+            return zero, dict(zero)
+        bits = epoch.words_before(edge) * frame.W
+        period = (bits - epoch.result.lock_bit) // BLOCK_BITS
+        low = self.counters_after(epoch, period - PERIODS_BEHIND)
+        high = self.counters_after(epoch, period + PERIODS_AHEAD)
+        for name in COUNTER_NAMES:
+            if low[name] is None:
+                low[name] = 0
+            if high[name] is None:
+                high[name] = epoch.final[name]
+        return low, high
+
+    def total_range(self, edge):
+        """Counts since the last hardware reset that the live counters can hold at an edge."""
+        low = {name: 0 for name in COUNTER_NAMES}
+        high = {name: 0 for name in COUNTER_NAMES}
+        resets = [reset for reset in self.hardware_resets if reset <= edge]
+        hardware = len(resets) - 1
+        for epoch in self.epochs:
+            if epoch.hardware != hardware or epoch.start > edge:
+                continue
+            epoch_low, epoch_high = self.epoch_range(epoch, min(edge, epoch.end + 1))
+            for name in COUNTER_NAMES:
+                low[name] += epoch_low[name]
+                high[name] += epoch_high[name]
+        return low, high
+
+    # Counters
+
+    def counter_operations(self):
+        """Snapshots, clears and hardware resets in order, with the snapshot values read back."""
+        operations = []
+        current = None
+        for record in self.trace.records:
+            if record.kind == "H" and record.fields[0] == "0":
+                current = {"kind": "reset", "edge": record.edge, "values": {name: 0 for name in COUNTER_NAMES}}
+                operations.append(current)
+            elif record.kind == "W" and record.fields[2] == "0" and int(record.fields[0], 16) & ~0x3 == REG_CNT_CTRL:
+                data = int(record.fields[1], 16)
+                if data & CNT_SNAPSHOT:
+                    current = {"kind": "snapshot", "edge": record.edge, "clear": bool(data & CNT_CLEAR),
+                               "values": {}}
+                    operations.append(current)
+                elif data & CNT_CLEAR:
+                    operations.append({"kind": "clear", "edge": record.edge})
+            elif record.kind == "R" and int(record.fields[0], 16) & ~0x3 in COUNTERS:
+                name = COUNTERS[int(record.fields[0], 16) & ~0x3]
+                value = int(record.fields[1], 16)
+                if record.fields[2] != "0":
+                    self.fail(f"edge {record.edge}: read of the {name} counter got PSLVERR")
+                    continue
+                if current is None:
+                    continue
+                if name in current["values"] and current["values"][name] != value:
+                    self.fail(f"edge {record.edge}: {name} snapshot reads {value}, earlier {current['values'][name]} "
+                              f"with no snapshot between")
+                current["values"].setdefault(name, value)
+        return operations
+
+    def check_counters(self):
+        operations = self.counter_operations()
+        base_low = {name: 0 for name in COUNTER_NAMES}
+        base_high = {name: 0 for name in COUNTER_NAMES}
+        exact = 0
+        compared = 0
+        for operation in operations:
+            edge = operation["edge"]
+            if operation["kind"] == "reset":
+                base_low = {name: 0 for name in COUNTER_NAMES}
+                base_high = {name: 0 for name in COUNTER_NAMES}
+                continue
+            low, high = self.total_range(edge)
+            if operation["kind"] == "clear":
+                base_low, base_high = dict(low), dict(high)
+                continue
+
+            # Snapshot value against the counts the model allows at this edge
+            values = operation["values"]
+            is_exact = all(low[name] == high[name] and base_low[name] == base_high[name] for name in COUNTER_NAMES)
+            for name in COUNTER_NAMES:
+                expected_low = low[name] - base_high[name]
+                expected_high = high[name] - base_low[name]
+                if name == "skipped":
+                    expected_low = expected_high = 0
+                if name not in values:
+                    if is_exact:
+                        self.fail(f"edge {edge}: exact snapshot of {name} is never read")
+                    continue
+                compared += 1
+                seen = values[name]
+                if not expected_low <= seen <= expected_high:
+                    want = f"{expected_low}" if expected_low == expected_high else f"{expected_low} to {expected_high}"
+                    self.fail(f"edge {edge}: {name} snapshot expected {want}, seen {seen}")
+            if is_exact:
+                exact += 1
+                expected = {name: low[name] - base_low[name] for name in COUNTER_NAMES}
+                self.log(f"check_ctrl: exact snapshot at edge {edge}: expected {expected}, seen {values}")
+                operation["expected"] = expected
+
+            # A clear in the same write keeps the counts after the snapshot
+            if operation["clear"]:
+                for name in COUNTER_NAMES:
+                    seen = values.get(name)
+                    if seen is None:
+                        base_low[name] += max(0, low[name] - base_high[name])
+                        base_high[name] = high[name]
+                    else:
+                        base_low[name] += seen
+                        base_high[name] += seen
+        wanted = int(self.trace.meta.get("ctrl_exact_snapshots", "0"))
+        self.log(f"check_ctrl: {compared} counter snapshot values compared, {exact} exact, {wanted} planned exact")
+        if exact < wanted:
+            self.fail(f"only {exact} snapshots could be compared exactly, the test placed {wanted} in quiet stretches")
+        self.operations = operations
+
+    # Injected flips
+
+    def find_block(self, frame_count):
+        """Epoch, block index and start bit of the received block with this frame count."""
+        for epoch in self.epochs:
+            if epoch.result is None:
+                continue
+            stream = channel.words_to_stream(epoch.words)
+            index = 0
+            while epoch.result.lock_bit + (index + 1) * BLOCK_BITS <= stream.size:
+                start = epoch.result.lock_bit + index * BLOCK_BITS
+                row = stream[start:start + frame.N]
+                counts = set()
+                for copy in range(frame.FF_COPIES):
+                    first = frame.AW_BITS + frame.FF_BITS * copy
+                    fields, ok = frame.unpack_copy(frame.bits_to_int(row[first:first + frame.FF_BITS]))
+                    if ok:
+                        counts.add(fields.frame_count)
+                if frame_count in counts:
+                    return epoch, index, start, stream
+                index += 1
+        return None
+
+    def check_injections(self):
+        injections = []
+        number = 0
+        while f"inject_{number}" in self.trace.meta:
+            frame_count, row, col = (int(value) for value in self.trace.meta[f"inject_{number}"].split())
+            found = self.find_block(frame_count)
+            if found is None:
+                self.fail(f"flip {number} in frame {frame_count} is not in a received block after lock")
+                number += 1
+                continue
+            epoch, index, start, stream = found
+            value = int(stream[start + frame.N * row + col])
+            injections.append((epoch, index, value))
+            self.log(f"check_ctrl: flip {number}, frame {frame_count} row {row} column {col}, received block "
+                     f"{index}, received bit {value}")
+            number += 1
+        if not number:
+            return
+
+        # Every flip is counted once, by the value of the received bit
+        checked = 0
+        for operation in self.operations:
+            expected = operation.get("expected")
+            if expected is None:
+                continue
+            ones = zeros = 0
+            unsure = False
+            for epoch, index, value in injections:
+                if epoch.result is None:
+                    continue
+                period = (epoch.words_before(operation["edge"]) * frame.W - epoch.result.lock_bit) // BLOCK_BITS
+                if index + 1 <= period - PERIODS_BEHIND:
+                    ones += value
+                    zeros += 1 - value
+                elif index + 1 <= period + PERIODS_AHEAD:
+                    unsure = True
+            if unsure:
+                self.log(f"check_ctrl: snapshot at edge {operation['edge']} is too close to a flip to count flips")
+                continue
+            seen = operation["values"]
+            checked += 1
+            for name, want in (("corr_ones", ones), ("corr_zeros", zeros)):
+                if seen.get(name) != want:
+                    self.fail(f"edge {operation['edge']}: {want} flips counted in {name} expected from the received "
+                              f"bits, seen {seen.get(name)}")
+                if expected[name] != want:
+                    self.fail(f"edge {operation['edge']}: the model counts {expected[name]} in {name}, the flips "
+                              f"give {want}")
+        self.log(f"check_ctrl: {number} flips, {checked} exact snapshots compared with the flip count")
+        if not checked:
+            self.fail("no exact snapshot could be compared with the flips")
+
+    # Client words against the accepted words
+
+    def check_end_to_end(self):
+        if self.trace.meta.get("ctrl_end_to_end") != "1":
+            return
+        accepted = [int(record.fields[0], 16) for record in self.trace.records if record.kind == "A"]
+        position = {}
+        for index, word in enumerate(accepted):
+            if word in position:
+                self.fail(f"accepted word {index} repeats word {position[word]}, so words cannot be traced")
+                return
+            position[word] = index
+        blocks_checked = words_checked = 0
+        for number, epoch in enumerate(self.epochs):
+            previous_end = None
+            block = []
+            for (word, bad, last), edge in zip(epoch.beats, epoch.beat_edges):
+                block.append((word, bad, edge))
+                if not last:
+                    continue
+                if block[0][1]:
+                    previous_end = None
+                else:
+                    first = position.get(block[0][0])
+                    if first is None:
+                        self.fail(f"edge {block[0][2]}: unflagged client word is no accepted word")
+                        return
+                    if previous_end is not None and first != previous_end + 1:
+                        self.fail(f"edge {block[0][2]}: block starts at accepted word {first}, the block before "
+                                  f"ended at {previous_end}")
+                    for offset, (seen, _, seen_edge) in enumerate(block):
+                        if first + offset >= len(accepted) or accepted[first + offset] != seen:
+                            self.fail(f"edge {seen_edge}: client word differs from accepted word {first + offset}")
+                            return
+                    previous_end = first + len(block) - 1
+                    blocks_checked += 1
+                    words_checked += len(block)
+                block = []
+        self.log(f"check_ctrl: {blocks_checked} unflagged blocks, {words_checked} client words equal the accepted words")
+        if not blocks_checked:
+            self.fail("no unflagged block to compare with the accepted words")
+
+    # Interrupts
+
+    def status_windows(self, reads, bit, label, required_rise, lock_rises=()):
+        """Windows of rises (and falls) of an RX_STATUS bit between two reads."""
+        windows = []
+        for (first, old), (second, new) in zip(reads, reads[1:]):
+            before = old >> bit & 1
+            after = new >> bit & 1
+            if before == after:
+                continue
+            low, high = first - EVENT_SLACK, second - 1 + EVENT_SLACK
+            resets = [edge for edge in self.rx_reset_edges + self.hardware_resets if first - 2 <= edge <= second]
+            if after and required_rise:
+                near_lock = any(rise.low <= high and low <= rise.high for rise in lock_rises)
+                windows.append(Window(low, high, not near_lock, f"{label} rises"))
+            elif label == "locked":
+                windows.append(Window(low, high, not resets, f"{label} falls"))
+        return windows
+
+    def delivery_windows(self):
+        windows = []
+        for epoch in self.epochs:
+            if epoch.result is None:
+                continue
+            beat = 0
+            for delivery in epoch.result.deliveries:
+                count = len(delivery.words)
+                if beat + max(count, 1) > len(epoch.beat_edges):
+                    break
+                if delivery.bad and count:
+                    windows.append(Window(epoch.beat_edges[beat] - DELIVERY_SLACK,
+                                          epoch.beat_edges[beat + count - 1] + DELIVERY_SLACK, True,
+                                          f"flagged block {delivery.index}"))
+                elif delivery.bad:
+                    low = epoch.beat_edges[beat - 1] if beat else epoch.start
+                    windows.append(Window(low - DELIVERY_SLACK, epoch.beat_edges[beat] + DELIVERY_SLACK, False,
+                                          f"flagged block {delivery.index} without words"))
+                beat += count
+        return windows
+
+    def check_interrupts(self):
+        records = self.trace.records
+        status_reads = [(record.edge, int(record.fields[1], 16)) for record in records
+                        if record.kind == "R" and record.fields[2] == "0"
+                        and int(record.fields[0], 16) & ~0x3 == REG_RX_STATUS]
+
+        # The receiver leaves every reset unlocked
+        status_reads = sorted(status_reads + [(epoch.start, 0) for epoch in self.epochs])
+        irq_reads = [(record.edge, int(record.fields[1], 16)) for record in records
+                     if record.kind == "R" and record.fields[2] == "0"
+                     and int(record.fields[0], 16) & ~0x3 == REG_IRQ_STATUS]
+        if not irq_reads:
+            return
+
+        # Interrupt line and enables by edge
+        irq_changes = [(record.edge, int(record.fields[0])) for record in records if record.kind == "Q"]
+        enable_changes = [(-1, 0)]
+        clears = {bit: [-1] for bit in range(8)}
+        for record in records:
+            if record.kind == "H" and record.fields[0] == "0":
+                enable_changes.append((record.edge, 0))
+                for bit in clears:
+                    clears[bit].append(record.edge)
+            elif record.kind == "W" and record.fields[2] == "0":
+                address = int(record.fields[0], 16) & ~0x3
+                data = int(record.fields[1], 16)
+                if address == REG_IRQ_ENABLE:
+                    enable_changes.append((record.edge, data & IRQ_MASK))
+                elif address == REG_IRQ_STATUS:
+                    for bit in clears:
+                        if data >> bit & 1:
+                            clears[bit].append(record.edge)
+
+        def value_at(changes, edge):
+            value = None
+            for change_edge, change in changes:
+                if change_edge > edge:
+                    break
+                value = change
+            return value
+
+        # irq_o is registered from status and enables, one edge after a read sees them
+        irq_checked = 0
+        for edge, value in irq_reads:
+            if edge + 1 > self.trace.end_edge or any(edge < reset <= edge + 1 for reset in self.hardware_resets):
+                continue
+            expected = int(bool(value & value_at(enable_changes, edge - 1)))
+            seen = value_at(irq_changes, edge + 1)
+            irq_checked += 1
+            if seen != expected:
+                self.fail(f"edge {edge + 1}: irq_o is {seen}, the IRQ_STATUS read at edge {edge} shows {value:02x} "
+                          f"with enables {value_at(enable_changes, edge - 1):02x}")
+
+        # Sources against the events that can set them
+        lock_windows = self.status_windows(status_reads, STATUS_LOCKED, "locked", True)
+        rises = [window for window in lock_windows if window.what.endswith("rises")]
+        windows = {
+            IRQ_RX_LOCK_CHANGE: lock_windows,
+            IRQ_RX_SLIP: [],
+            IRQ_RX_SWITCH_SEEN: self.status_windows(status_reads, STATUS_SWITCH_SEEN, "switch_seen", True, rises),
+            IRQ_RX_CODE_DISAGREE: [window for window in self.status_windows(
+                status_reads, STATUS_DISAGREE, "code_disagree", True) if window.what.endswith("rises")],
+            IRQ_RX_BAD_BLOCK: self.delivery_windows(),
+            IRQ_CNT_SATURATED: [],
+        }
+        slips = sum(epoch.final["slips"] for epoch in self.epochs if epoch.final)
+        if slips:
+            self.fail(f"the model finds {slips} slips, which this checker does not time for RX_SLIP")
+        seen_set = 0
+        for edge, value in irq_reads:
+            seen_set |= value
+            for bit, bit_windows in windows.items():
+                last_clear = max(clear for clear in clears[bit] if clear < edge)
+                state = value >> bit & 1
+                if state:
+                    if not any(window.high >= last_clear and window.low <= edge - 1 for window in bit_windows):
+                        self.fail(f"edge {edge}: IRQ_STATUS bit {bit} is set with no event since edge {last_clear}")
+                else:
+                    missed = [window for window in bit_windows
+                              if window.required and window.low >= last_clear and window.high <= edge - 1]
+                    if missed:
+                        self.fail(f"edge {edge}: IRQ_STATUS bit {bit} is clear after {missed[0].what} at edges "
+                                  f"{missed[0].low} to {missed[0].high}")
+
+        # RX_STATUS.code_disagree mirrors its status bit, so it falls only with a clear or a reset
+        for (first, old), (second, new) in zip(status_reads, status_reads[1:]):
+            if old >> STATUS_DISAGREE & 1 and not new >> STATUS_DISAGREE & 1:
+                cleared = [edge for edge in clears[IRQ_RX_CODE_DISAGREE] + self.rx_reset_edges
+                           if first - 1 <= edge <= second - 1]
+                if not cleared:
+                    self.fail(f"edge {second}: RX_STATUS.code_disagree falls without a clear or a reset")
+
+        wanted = int(self.trace.meta.get("ctrl_irq_sources", "0"), 16)
+        for bit in range(8):
+            if wanted >> bit & 1 and not seen_set >> bit & 1:
+                self.fail(f"interrupt source {bit} is never read as set")
+        counts = {bit: len(bit_windows) for bit, bit_windows in windows.items()}
+        self.log(f"check_ctrl: {len(irq_reads)} IRQ_STATUS reads, irq_o checked after {irq_checked}, "
+                 f"event windows by source {counts}, sources seen set {seen_set:02x}")
