@@ -108,6 +108,29 @@ def plant(received, codes, rng):
     return no_pass
 
 
+def plant_dense(received, sent, codes, block, groups, bank, budget):
+    """t errors in every row of the first groups, all in columns of one store bank.
+
+    Random errors in the rest of the block are thinned to keep it within the budget.
+    """
+    t = gf.T_OF_CODE[codes[block]]
+    columns = list(range(bank, N, 32))
+    rows = 8 * groups
+    bits = received[block]
+    bits[:rows] = sent[block][:rows]
+    for row in range(rows):
+        for error in range(t):
+            bits[row, columns[(row * t + error) % len(columns)]] ^= 1
+    dense = rows * t
+    background = np.argwhere(bits[rows:] != sent[block][rows:])
+    allowed = max(0, budget - dense)
+    if len(background) > allowed:
+        rng = np.random.default_rng(block)
+        for row, column in background[rng.permutation(len(background))[allowed:]]:
+            bits[rows + row, column] ^= 1
+    return dense, min(len(background), allowed)
+
+
 def pack(syn):
     syn = syn.astype(np.int64)
     return syn[:, 0] | syn[:, 1] << M | syn[:, 2] << 2 * M | syn[:, 3] << 3 * M
@@ -124,6 +147,10 @@ def main():
     parser.add_argument("--marked", default="", help="comma-separated block indices")
     parser.add_argument("--directed", action="store_true")
     parser.add_argument("--require-no-skip", action="store_true")
+    parser.add_argument("--dense-groups", type=int, default=0,
+                        help="groups of the dense block with t errors a row in one store bank")
+    parser.add_argument("--dense-block", type=int, default=20)
+    parser.add_argument("--dense-bank", type=int, default=5)
     options = parser.parse_args()
 
     start = time.time()
@@ -143,6 +170,13 @@ def main():
             bits, _ = channel.random_flips(bits, options.ber, options.seed * 100003 + index)
         received.append(bits.reshape(N, N).copy())
     no_pass = plant(received, codes, rng) if options.directed else set()
+    if options.dense_groups:
+        budget = int(round(max(options.ber, 1e-9) * N * N))
+        dense, background = plant_dense(received, [block.reshape(N, N) for block in sent], codes,
+                                        options.dense_block, options.dense_groups,
+                                        options.dense_bank, budget)
+        print(f"block {options.dense_block}: {dense} errors in {options.dense_groups} dense groups "
+              f"on bank {options.dense_bank}, {background} random errors, budget {budget}", flush=True)
     errors = sum(int((r ^ s).sum()) for r, s in zip(received, sent))
     print(f"encoded {count} blocks, {errors} bit errors", flush=True)
 

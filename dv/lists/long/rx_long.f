@@ -1,0 +1,2 @@
+-f dv/unit/rx_core/rx_core.f
+dv/tb/plm_tb_syn_check.sv
