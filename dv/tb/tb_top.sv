@@ -387,18 +387,10 @@ module tb_top;
   `include "tb_top_link_tests.svh"
   `include "tb_top_ctrl_tests.svh"
 
-  initial begin
-    if (!$value$plusargs("test=%s", test_name)) test_name = "";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    random_state = random_seed(seed, 64'h5EED);
-    u_apb.configure(seed);
-    u_source.configure(seed);
-    u_channel.configure(seed);
-    u_trace.open(test_name, seed);
-    $display("[0] test %s, seed %0d", test_name, seed);
-
-    power_on();
-    case (test_name)
+  // Run the named transmit test, found stays low for other names
+  task automatic run_tx_test(string name, output bit found);
+    found = 1'b1;
+    case (name)
       "tx_t3_saturate": test_saturate(PLM_CODE_T3);
       "tx_t4_saturate": test_saturate(PLM_CODE_T4);
       "tx_t3_gaps": test_gaps(PLM_CODE_T3);
@@ -413,6 +405,14 @@ module tb_top;
       "regs_reset": test_regs_reset();
       "tx_soft_reset": test_soft_reset();
       "tx_hard_reset": test_hard_reset();
+      default: found = 1'b0;
+    endcase
+  endtask
+
+  // Run the named receive test, found stays low for other names
+  task automatic run_rx_test(string name, output bit found);
+    found = 1'b1;
+    case (name)
       "rx_t3_clean": test_rx_clean(PLM_CODE_T3);
       "rx_t4_clean": test_rx_clean(PLM_CODE_T4);
       "rx_t4_offset": test_rx_offset(PLM_CODE_T4);
@@ -422,13 +422,65 @@ module tb_top;
       "rx_align_payload": test_rx_align_payload();
       "rx_soft_reset": test_rx_soft_reset();
       "rx_burst": test_rx_burst();
-      default: begin
-        bit found = 1'b0;
-        run_link_test(test_name, found);
-        if (!found) run_ctrl_test(test_name, found);
-        if (!found) fail($sformatf("unknown test '%s'", test_name));
-      end
+      default: found = 1'b0;
     endcase
+  endtask
+
+  // Each test group answers in a process of its own. Verilator inlines every
+  // task into the process that calls it, and one process holding all tests
+  // made a single function that took the compiler over ten minutes.
+  localparam int unsigned TestGroups = 4;
+  bit groups_go = 1'b0;
+  int unsigned groups_answered = 0;
+  bit test_done = 1'b0;
+
+  function automatic void answer(bit found);
+    if (found) test_done = 1'b1;
+    groups_answered++;
+  endfunction
+
+  initial begin : tx_group
+    bit found;
+    wait (groups_go);
+    run_tx_test(test_name, found);
+    answer(found);
+  end
+
+  initial begin : rx_group
+    bit found;
+    wait (groups_go);
+    run_rx_test(test_name, found);
+    answer(found);
+  end
+
+  initial begin : link_group
+    bit found;
+    wait (groups_go);
+    run_link_test(test_name, found);
+    answer(found);
+  end
+
+  initial begin : ctrl_group
+    bit found;
+    wait (groups_go);
+    run_ctrl_test(test_name, found);
+    answer(found);
+  end
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    random_state = random_seed(seed, 64'h5EED);
+    u_apb.configure(seed);
+    u_source.configure(seed);
+    u_channel.configure(seed);
+    u_trace.open(test_name, seed);
+    $display("[0] test %s, seed %0d", test_name, seed);
+
+    power_on();
+    groups_go = 1'b1;
+    wait (test_done || groups_answered == TestGroups);
+    if (!test_done) fail($sformatf("unknown test '%s'", test_name));
     end_test();
   end
 
