@@ -370,8 +370,9 @@ sets ``IRQ_STATUS.RX_SLIP`` and counts in ``RX_CNT_SLIPS``.
 A slip at a word boundary makes the period of B(k) one valid word shorter or
 longer than 450. The marked slip block absorbs the difference, so every
 unmarked block before and after the slip keeps its latency (see `Delivery`_).
-The first unmarked block after the slip starts at most 4 block periods (1,800
+The first good frame after the slip starts at most 4 block periods (1,800
 valid line words) after the valid line word that carried the first moved bit.
+A later slip can still flush the block of that frame.
 
 Loss of lock
 ~~~~~~~~~~~~

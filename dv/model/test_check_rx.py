@@ -109,9 +109,10 @@ def link_cases():
     found = judge(lines)
     expect(not found, f"a correct trace with a slip fails: {found[:1]}")
 
-    # Claim the slip a whole 1,500 words earlier, so relock looks too slow
-    early = build_trace(words, slips=[(position // frame.W - 1500, True)])
-    expect(any("relock" in text for text in judge(early)), "a relock beyond 1,800 words passes")
+    # Kill the line for 2,500 words after the slip, so lock is lost and relock comes too late
+    cut = position // frame.W
+    dead = build_trace(words[:cut + 1] + [0] * 2500 + words[cut + 1:], slips=[(cut, True)])
+    expect(any("relock" in text for text in judge(dead)), "a relock beyond 1,800 words passes")
     aside = lines[:4] + ["S 10 1"] + lines[4:]
     expect(any("slip record" in text for text in judge(aside)), "a slip record without a line word passes")
 

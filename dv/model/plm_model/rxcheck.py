@@ -349,8 +349,11 @@ class RxCheck:
                   f"{', '.join(str(value) for value in sums)} cycles", flush=True)
 
     def check_relock(self, label, epoch, result):
-        """Valid line words from every slip the channel made to the next unmarked block."""
-        unmarked = sorted(start for index, start in result.starts.items() if index not in result.marked)
+        """Valid line words from every slip the channel made to the next good frame taken as a block.
+
+        A later slip flushes the blocks before it, so the marks it adds do not count here.
+        """
+        unmarked = sorted(start for index, start in result.starts.items() if index in result.good_frames)
         for edge, dropped in epoch.slips:
             what = "dropped" if dropped else "inserted"
             word = int(np.searchsorted(epoch.edges, edge))

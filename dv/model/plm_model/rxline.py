@@ -290,6 +290,7 @@ class RxResult:
     codes: dict = field(default_factory=dict)
     starts: dict = field(default_factory=dict)
     marked: set = field(default_factory=set)
+    good_frames: set = field(default_factory=set)
     blocks: int = 0
     whole_blocks: int = 0
 
@@ -336,6 +337,8 @@ def receive_stream(stream, passes=5, framing=None):
         marked = step.kind in (LOCK, SLIP)
         if marked:
             result.marked.add(step.index)
+        if step.kind == GOOD:
+            result.good_frames.add(step.index)
         block = RxBlock(step.index, _block_bits(stream, step.start), step.code, marked)
         result.deliveries += decoder.push(block)
         if step.start + BLOCK_BITS <= stream.size:
