@@ -79,8 +79,9 @@ First review
      - serious
      - Delivery starts at each slot's arrival stamp plus a constant, and the
        marked block of the slip absorbs the short or long period.
-     - ``rx_framer`` (slips of one and eight bits). Delivery across a slip not
-       yet covered
+     - ``rx_framer`` (slips of one and eight bits), ``rx_slip_word_edge``
+       (drops and inserts at word offsets 0 and 511, every unmarked word at
+       3,179 cycles), ``rx_slip_random``
    * - R8
      - A miscorrection after delivery makes a departing pair nonzero, and the
        block that already left would be flagged.
@@ -129,8 +130,9 @@ Second review
      - serious
      - A marked block is delivered as flagged zero words without reading the
        window memory.
-     - ``rx_core_t3``, ``rx_core_t4`` (the lock block). Relock at a new phase
-       not yet covered
+     - ``rx_core_t3``, ``rx_core_t4`` (the lock block), ``rx_loss_relock``,
+       ``rx_switch_unlocked`` and ``rx_align_relock`` (relock at a new offset
+       and word phase, judged by the reference model)
    * - S3
      - In T4 at 3.0e-3, two copies fail their CRC and the third passes with
        four bit errors, one of them in the code bit. It names T3 and would
@@ -141,7 +143,8 @@ Second review
        whose own decoded copies name another code is flagged at delivery. The
        CRC generator 0x3D65 has distance 6 over the copy.
      - ``rx_framer`` (override rule and a copy that passes its CRC by
-       accident). Delivery-side code check not yet exercised by a test
+       accident), ``rx_own_code`` (a decoded copy that passes its CRC and names
+       the other code, flagged at delivery)
    * - S4
      - A steady 200 Gb/s client in T4 empties a 64-word FIFO within a frame. A
        frame that starts empty becomes all fill, and the client is held off
@@ -157,4 +160,115 @@ Second review
      - serious
      - A block without a trustworthy count is delivered with all its slots
        (421 in T3, 412 in T4), every word flagged.
-     - ``model_window`` (reference model). Not yet exercised on the RTL
+     - ``model_window`` (reference model), ``rx_count_untrusted`` (copies of
+       the next frame destroyed past correction, all slots delivered and
+       flagged)
+
+Code review
+-----------
+
+A later review read the landed receive path, its testbench and the README.
+Each row gives the finding, the change and what covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - The invariant that stored syndromes equal syndromes recomputed from
+       memory was checked only in the decode-loop unit test, against model data.
+     - serious
+     - A checker bound into the receive core recomputes S1 to S7 of every
+       settled, unmarked pair from the window memory at every decode boundary
+       and compares them with the store.
+     - ``plm_tb_syn_check`` in every top-level test (125 pairs compared in
+       ``rx_t4_ber``, 165 across the mixed pairs of ``rx_switch_t3_t4``) and in
+       ``make test-long`` (2,060 pairs in each long run, measured before the
+       receive changes). A planted dropped update was not run against it
+   * - C2
+     - With long gaps on the receive line, a pass could flip row 0 of B(m-6)
+       before the deframer read its count, so the count depended on the gaps.
+     - serious
+     - The pass starts one cycle after the count read. Latency is specified as
+       a number of valid words plus a number of cycles.
+     - ``rx_gaps_boundary``, ``rx_gaps_count``, ``rx_gaps_pass``,
+       ``rx_t4_offset`` (3,164 valid words plus 15 cycles for every word)
+   * - C3
+     - At a loss of lock, the last words of the block being delivered waited
+       for line words that never came.
+     - serious
+     - The framer keeps stepping delivery for the tail of that block.
+     - ``rx_loss_relock``, ``rx_switch_unlocked``
+   * - C4
+     - The untrusted-count and own-code rules had no test on the RTL.
+     - minor
+     - Lines that trip each rule are built in the testbench.
+     - ``rx_count_untrusted``, ``rx_own_code``
+   * - C5
+     - The longest T4 pass came within 23 cycles of skipping groups.
+     - serious
+     - Not fixed. Dense corrections into one store bank skip groups.
+     - ``rx_decode_dense``, ``rx_decode_dense_skip`` (fails, known issue)
+   * - C6
+     - The soft-reset nets were formed by gates in the top level, and the
+       release of ``rst_ni`` was not specified.
+     - minor
+     - The soft resets are formed in ``plm_rst_gate`` cells. The
+       specification requires ``rst_ni`` to be released synchronously.
+     - ``rx_soft_reset``, ``tx_soft_reset``, ``ctrl_reset_tx``,
+       ``ctrl_reset_rx``, ``ctrl_reset_hard``
+   * - C7
+     - Logic that drove nothing in the receive core and decode loop, two copies
+       of the RAM model and of the macro choice.
+     - minor
+     - Removed, one model and one function in ``plm_ram_pkg``.
+     - ``make lint``, every test
+   * - C8
+     - ``make elab`` took 17 minutes and the mutant runs 27 minutes.
+     - minor
+     - Elab reads the design flat without the slow process passes. Builds are
+       shared and cached, and the runner schedules by cost.
+     - ``.ci/run`` time in the README
+
+Code switch model
+-----------------
+
+The Murphi model of the announcement protocol (``model/code_switch.m``) found
+three cases. Each planted fault in ``model/run.sh`` shows one of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - Frame T-1 has one copy forged with count T, one intact copy and one
+       lost. The good frame takes count T from its voted copy and is decoded
+       with the new code.
+     - serious
+     - Proposed: take the voted count only from an agreed frame, otherwise the
+       expected count. Not yet in the specification or the RTL.
+     - Model fault 7. No top-level test yet
+   * - P2
+     - The lock block has one forged copy announcing a switch and one intact
+       copy. The schedule takes a switch that was never sent.
+     - serious
+     - Proposed: the lock block must be agreed. Not yet in the specification
+       or the RTL.
+     - Model fault 8. No top-level test yet
+   * - P3
+     - Every frame of a countdown loses its agreed copies, so the receiver
+       misses the announcement and decodes frame T with the old code.
+     - minor
+     - None needed. The own-code check flags those blocks, as the
+       specification now states.
+     - Model faults 9 and 12
