@@ -107,7 +107,7 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 
 | Item | Reason |
 |---|---|
-| Tests listed in `dv/lists/known_failures.txt` fail | Dense corrections into one store bank skip decoder groups (`rx_decode_dense_skip`, `ctrl_rx_count_t4`), and three new receive-core unit tests disagree with their own expectations (not yet analysed) |
+| Tests listed in `dv/lists/known_failures.txt` fail | Dense corrections into one store bank skip decoder groups (`rx_decode_dense_skip`, `ctrl_rx_count_t4`), and three new receive-core unit tests (`rx_core_slip_t3`, `rx_core_relock_shift`, `rx_core_long_gaps`) disagree with their own expectations, not yet analysed, while the top-level tests of the same features, judged by the reference model, pass |
 | Decoder groups are skipped when many corrections of one group cross into one store bank | Each store bank queues 8 updates and drains one a cycle, so a dense group freezes the loop for about 8 cycles. Four such groups in one T4 block at 3.0e-3 skip 14 groups, and eight leave the pass busy at the next boundary. The router hand-over and the store queue need widening |
 | The receive decode loop, window memory, deframer, control and the whole top are not synthesized | No run finished; `syn/README.rst` says how `make pnr` will cut the block and that a reduced build is not yet available |
 | A frame's count is taken from its voted copy even when only one copy passes its CRC | The code switch model shows that a lone forged copy can then make a block decode with the new code one frame early. The fix (take the expected count unless the frame is agreed) is not yet in the specification, the model or the RTL |
@@ -116,7 +116,7 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | Coverage and formal targets are not in CI | They follow now that every feature runs at the top level |
 | `.ci/run` within 45 minutes on two cores is not shown | No full run was made under `taskset -c 0,1`; see the CI time below |
 | Mutant m011 is waived | It removes a check that the syndrome check stage repeats. The equivalence is argued in `dv/mutants/waivers.txt`, not proved with eqy |
-| Mutant m030 is waived | `rx_count_untrusted` and `rx_own_code` now build the lines it needs at the top level, but the mutant is judged by its unit test, which has not been moved |
+| Mutant m030 is waived | `rx_count_untrusted` and `rx_own_code` kill it when run by hand on a mutant copy, but it is still judged by its unit test, because a top-level build in a mutant copy exceeds the mutant runner's 900 s limit on a loaded machine |
 | Corrected-bit counters at the top level are compared with the model only at snapshots in quiet stretches | Increments that land in the cycle of a snapshot or clear cannot be aimed at from the ports |
 | Counter saturation and `CNT_SATURATED` are not reached at the top level | Traffic cannot reach 2^32 in a test; the register file's unit test covers them |
 | Set-versus-clear order of the receive interrupt sources is not tested at the top level | Their set edge is not fixed by the specification, so it cannot be aimed at |
