@@ -158,8 +158,13 @@ def main():
             if missing or extra:
                 fail(f"period {period}: {len(missing)} model flips missing {missing[:MAX_REPORTED]}, "
                      f"{len(extra)} extra {extra[:MAX_REPORTED]}")
+        # Apply the flips, a flip outside the block is itself a failure
+        outside = sorted(cell for cell in made if cell[1] >= N or cell[2] >= N)
+        if outside:
+            fail(f"period {period}: {len(outside)} flips outside the block {outside[:MAX_REPORTED]}")
         for block, row, column in made:
-            data[block][row, column] ^= 1
+            if row < N and column < N:
+                data[block][row, column] ^= 1
 
         # Stored syndromes against the data plus the flips so far
         if trace.busy_at_dump.get(period, 1):
