@@ -101,7 +101,8 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | Client words a frame, saturating client | 421 (t=3), 412 (t=4) | 421, 412 | `tx_t3_saturate`, `tx_t4_saturate` |
 | Steady 200 Gb/s client held off | never | never | `tx_steady_200g` |
 | Setup slack at the slow corner after synthesis, per unit, 450 MHz | no negative slack | +328 ps (plm_tx_framer) to +1,260 ps (plm_syndrome_engine), no wires; receive decode loop, window memory, deframer and control not measured | `make synth`, table in `syn/README.rst` |
-| Planted faults caught | 30, at most two waived | see the last CI log; 28 of 30 killed before the receive changes, m011 and m030 waived | `make test` (`mutants`) |
+| Planted faults caught | 30, at most two waived | 28 of 30 killed, m011 and m030 survive and are waived | `make test` (`mutants`; m023 judged again alone after a checker fix) |
+| `.ci/run` time, clean clone | about 10 minutes on this machine, 45 minutes on two cores | 34 minutes on 8 cores, with two other testbench builds beside it for its first 15 minutes; `mutants` 30 minutes and `elab` 14 minutes of it | `bash .ci/run` |
 
 ## Known issues
 
@@ -114,7 +115,7 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | Lock can be declared on a lock block whose copies do not agree | The code switch model shows a forged lone copy can announce a switch that was never sent. The fix (the lock block must be agreed) is not yet in the specification, the model or the RTL |
 | The frame-count wrap through a switch is not tested at the top level | The count starts at 0 after every reset and a switch target is at most 1,023 frames ahead, so reaching 65,535 needs a generated receive line |
 | Coverage and formal targets are not in CI | They follow now that every feature runs at the top level |
-| `.ci/run` within 45 minutes on two cores is not shown | No full run was made under `taskset -c 0,1`; see the CI time below |
+| `.ci/run` within 45 minutes on two cores is not shown, and ten minutes on eight cores is missed | No full run was made under `taskset -c 0,1`. The mutant entry builds a testbench for each of the 30 mutants and takes 30 minutes on eight cores, and `make elab` still takes about 14 minutes, most of it in the Yosys passes over the flat receive path |
 | Mutant m011 is waived | It removes a check that the syndrome check stage repeats. The equivalence is argued in `dv/mutants/waivers.txt`, not proved with eqy |
 | Mutant m030 is waived | `rx_count_untrusted` and `rx_own_code` kill it when run by hand on a mutant copy, but it is still judged by its unit test, because a top-level build in a mutant copy exceeds the mutant runner's 900 s limit on a loaded machine |
 | Corrected-bit counters at the top level are compared with the model only at snapshots in quiet stretches | Increments that land in the cycle of a snapshot or clear cannot be aimed at from the ports |
