@@ -1,5 +1,6 @@
 # Counter, interrupt, injection and end-to-end trace check
 
+from bisect import bisect_right
 from dataclasses import dataclass, field, fields as dataclass_fields, replace
 
 import numpy as np
@@ -58,6 +59,21 @@ PERIODS_AHEAD = 1
 # word that shows the same event
 EVENT_SLACK = 2
 DELIVERY_SLACK = 16
+
+
+def block_period(result, bits):
+    """Block index of the receive model whose start is the last at or before a stream bit.
+
+    The starts come from the model, so slips and relocks move them. Before the first block
+    and after the last one the count runs on by whole blocks.
+    """
+    starts = [result.starts[index] for index in sorted(result.starts)]
+    if not starts or bits < starts[0]:
+        return (bits - result.lock_bit) // BLOCK_BITS
+    last = bisect_right(starts, bits) - 1
+    if last == len(starts) - 1:
+        return last + (bits - starts[last]) // BLOCK_BITS
+    return last
 
 
 @dataclass
@@ -262,7 +278,7 @@ class CtrlCheck:
             zero = {name: 0 for name in COUNTER_NAMES}
             return zero, dict(zero)
         bits = epoch.words_before(edge) * frame.W
-        period = (bits - epoch.result.lock_bit) // BLOCK_BITS
+        period = block_period(epoch.result, bits)
         low = self.counters_after(epoch, period - PERIODS_BEHIND)
         high = self.counters_after(epoch, period + PERIODS_AHEAD)
         for name in COUNTER_NAMES:
@@ -383,9 +399,10 @@ class CtrlCheck:
             if epoch.result is None:
                 continue
             stream = channel.words_to_stream(epoch.words)
-            index = 0
-            while epoch.result.lock_bit + (index + 1) * BLOCK_BITS <= stream.size:
-                start = epoch.result.lock_bit + index * BLOCK_BITS
+            for index in sorted(epoch.result.starts):
+                start = epoch.result.starts[index]
+                if start + BLOCK_BITS > stream.size:
+                    break
                 row = stream[start:start + frame.N]
                 counts = set()
                 for copy in range(frame.FF_COPIES):
@@ -395,7 +412,6 @@ class CtrlCheck:
                         counts.add(fields.frame_count)
                 if frame_count in counts:
                     return epoch, index, start, stream
-                index += 1
         return None
 
     def check_injections(self):
@@ -428,7 +444,7 @@ class CtrlCheck:
             for epoch, index, value in injections:
                 if epoch.result is None:
                     continue
-                period = (epoch.words_before(operation["edge"]) * frame.W - epoch.result.lock_bit) // BLOCK_BITS
+                period = block_period(epoch.result, epoch.words_before(operation["edge"]) * frame.W)
                 if index + 1 <= period - PERIODS_BEHIND:
                     ones += value
                     zeros += 1 - value
