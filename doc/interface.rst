@@ -319,10 +319,16 @@ frame at a hit is good when at least one of its three copies passes its CRC.
 
 While the receiver hunts, every hit of every word is checked. Lock is declared
 on the third of three good frames at offsets ``o``, ``o + 230400`` and
-``o + 460800`` whose voted copies carry frame counts rising by one. When two
-such runs complete in one line word, the one at the lower offset wins. The
-third frame is the lock block. The first two frames are neither delivered nor
-used for the code schedule.
+``o + 460800`` whose voted copies carry frame counts rising by one, when that
+third frame is agreed (see below). When two such runs complete in one line
+word, the one at the lower offset wins. The third frame is the lock block. The
+first two frames are neither delivered nor used for the code schedule.
+
+A run whose third frame is good but not agreed does not lock and goes on. Its
+second and third frames then count as the first two of the next run, so the
+next good frame at ``o + 691200`` with the next count locks when it is agreed.
+This keeps a lone copy that passes its CRC by accident from loading the code
+schedule at lock.
 
 The voted copy of a frame is the first copy of the lowest pair of CRC-valid
 copies that are identical in bits 47:0 (copy 1 if it agrees with copy 2 or
@@ -342,7 +348,8 @@ this order:
      - Result
    * - Hit at ``e`` and good
      - Good frame. The block starts at ``e``. Its frame count is the voted
-       copy's ``frame_count``, and the next expected count is that plus one.
+       copy's ``frame_count`` when the frame is agreed, otherwise the expected
+       count. The next expected count is the frame count plus one.
    * - No hit at ``e``, and a hit at ``e + s`` with ``s`` in -8 to -1 or 1 to
        8 at which some CRC-valid copy carries the expected frame count
      - Slip, see `Slips`_. The block starts at ``e + s`` with the expected
@@ -354,7 +361,11 @@ this order:
      - Loss of lock, see `Loss of lock`_. No block starts.
 
 A hit at ``e`` without a CRC-valid copy is a bad frame even when a slip target
-exists nearby. A good frame or a slip ends a run of bad frames.
+exists nearby. A good frame or a slip ends a run of bad frames. A frame that is
+good but not agreed keeps the expected count, because its one CRC-valid copy
+can carry any count when it passed its CRC by accident. A count that really
+jumps on the line (after a transmit soft reset) is taken at the first agreed
+frame.
 
 Slips
 ~~~~~

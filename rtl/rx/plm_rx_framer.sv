@@ -227,13 +227,14 @@ module plm_rx_framer
       end
     end else if (frame_due) begin
       if (exact_hit && exact_lane.good) begin
-        expect_count_d = exact_lane.copy.frame_count + 1'b1;
+        // Trust the count of an agreed frame only, so a lone forged copy cannot move it
+        expect_count_d = (exact_lane.agreed ? exact_lane.copy.frame_count : expect_count_q) + 1'b1;
         words_to_frame_d = index_t'(LastIndex);
         bad_count_d = '0;
         decision_d.block = 1'b1;
         decision_d.good = 1'b1;
         decision_d.agreed = exact_lane.agreed;
-        decision_d.frame_count = exact_lane.copy.frame_count;
+        decision_d.frame_count = exact_lane.agreed ? exact_lane.copy.frame_count : expect_count_q;
         decision_d.copy = exact_lane.copy;
       end else if (!exact_hit && slip_found) begin
         // Move at once. The new frame can start one word earlier or later

@@ -90,7 +90,9 @@ module plm_rx_hunt
       else if (stored.run == PLM_RX_RUN_W'(RunMax)) runs_d[lane].run = stored.run;
       else runs_d[lane].run = stored.run + 1'b1;
 
-      lock_lanes_d[lane] = candidate && chained && (stored.run >= PLM_RX_RUN_W'(PLM_RX_LOCK_FRAMES - 1));
+      // Lock only on an agreed frame, and let the run go on past one that is not
+      lock_lanes_d[lane] = candidate && chained && lanes_i[lane].agreed &&
+          (stored.run >= PLM_RX_RUN_W'(PLM_RX_LOCK_FRAMES - 1));
     end
   end
 
