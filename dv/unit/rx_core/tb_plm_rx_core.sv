@@ -265,6 +265,8 @@ module tb_plm_rx_core;
   int gear_count = -1;
   longint rx_words = 0;
   longint rx_word_edge[$];
+  longint queued_words = 0;
+  longint line_idle = 0;
   int unsigned gap_left = 0;
 
   function automatic int edit_at(longint word_number);
@@ -304,6 +306,7 @@ module tb_plm_rx_core;
       end
       while (next_count >= PLM_W) begin
         line_queue.push_back(next_bits[PLM_W-1:0]);
+        queued_words++;
         next_bits = next_bits >> PLM_W;
         next_count -= PLM_W;
       end
@@ -314,6 +317,8 @@ module tb_plm_rx_core;
       rx_word_edge.push_back(edge_count);
       rx_words <= rx_words + 1;
     end
+    // Count idle cycles once the line has started, which include the word that a long drop removes
+    if (!rx_line_valid && rx_words != 0 && !line_stop) line_idle++;
     // A gap lasts 1 to gap_burst cycles
     if (gap_left == 0 && chance(gap_percent)) begin
       gap_left = (gap_burst > 1) ? 1 + random32() % gap_burst : 1;
@@ -356,6 +361,7 @@ module tb_plm_rx_core;
   bit in_reset = 1'b0;
   bit resync = 1'b0;
   int last_frame = -1;
+  string block_list = "";
   longint timed_word[$];
   longint timed_edge[$];
 
@@ -431,6 +437,7 @@ module tb_plm_rx_core;
             ));
       end
       if (!user) good_blocks++;
+      block_list = {block_list, user ? " x" : $sformatf(" %0d", frame)};
       // Flagged blocks after a slip or loss stand for frames whose words are lost
       if (user && resync) synced = 1'b0;
       block_words = 0;
@@ -458,6 +465,9 @@ module tb_plm_rx_core;
       end
       if (fit) begin
         if (fits == 0 || verbose) $display("latency fits N = %0d words, C = %0d cycles", words, cycles);
+        if (words + cycles > LATENCY_LIMIT)
+          fail($sformatf("latency fits N = %0d, C = %0d, above %0d cycles", words, cycles,
+                         LATENCY_LIMIT));
         if (fits == 0) first_cycles = cycles;
         fits++;
         if (latency_words != 0 && (words != latency_words || cycles != latency_cycles))
@@ -533,6 +543,8 @@ module tb_plm_rx_core;
 
   initial begin
     logic [31:0] data;
+    longint line_target;
+    bit decoding;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("code=%d", code));
     void'($value$plusargs("offset=%d", offset));
@@ -587,6 +599,7 @@ module tb_plm_rx_core;
     write_reg(PLM_REG_RX_PASSES, 32'(passes));
     write_reg(PLM_REG_CTRL, 32'h0);
     client_enable = 1'b1;
+    decoding = passes != 0;
 
     for (int unsigned block = 1; block <= blocks; block++) begin
       repeat (PLM_WORDS) @(posedge clk);
@@ -600,12 +613,22 @@ module tb_plm_rx_core;
         $display("edge %0d: RX_PASSES %0d", edge_count, passes_next);
         write_reg(PLM_REG_RX_PASSES, 32'(passes_next));
         passes = passes_next;
+        if (passes != 0) decoding = 1'b1;
       end
       if (block % 4 == 0) begin
         $display("edge %0d: block %0d, %0d good blocks, %0d flagged blocks, %0d good words",
                  edge_count, block, good_blocks, bad_blocks, good_words);
       end
     end
+
+    // Wait for the line words of every frame sent so far
+    // Long gaps let the receive line fall many blocks behind the transmitter,
+    // and the flag and counter checks need those frames received.
+    line_target = queued_words;
+    $display("edge %0d: %0d line words queued, %0d received, %0d idle cycles", edge_count,
+             line_target, rx_words, line_idle);
+    wait (rx_words >= line_target);
+    $display("edge %0d: line words of every frame received", edge_count);
 
     // Compare the hardware counters and status
     read_reg(PLM_REG_RX_STATUS, data);
@@ -634,10 +657,15 @@ module tb_plm_rx_core;
     if (skipped_groups != 0) fail("groups skipped");
     // A bit that is flipped back later counts once in each counter, so only the
     // difference and the lower bounds are exact
-    // Blocks taken across a loss are decoded before they are flushed, so the
-    // counters are checked on lines that keep lock only
-    if (!resync && (longint'(corr_ones) < errors_to_one || longint'(corr_zeros) < errors_to_zero ||
-        longint'(corr_ones) - longint'(corr_zeros) != errors_to_one - errors_to_zero)) begin
+    // Blocks taken across a slip or loss are decoded before they are flushed,
+    // so the counters match the channel on lines that keep lock only. Without
+    // any pass nothing is flipped at all.
+    if (!decoding) begin
+      if (corr_ones != 0 || corr_zeros != 0) fail("bits corrected while RX_PASSES was 0");
+    end else if (resync) begin
+      $display("corrected-bit counters not compared, the line slips or loses lock");
+    end else if (longint'(corr_ones) < errors_to_one || longint'(corr_zeros) < errors_to_zero ||
+        longint'(corr_ones) - longint'(corr_zeros) != errors_to_one - errors_to_zero) begin
       fail("corrected-bit counters do not match the channel errors");
     end
     read_reg(PLM_REG_CNT_BAD_BLOCKS, data);
@@ -648,15 +676,16 @@ module tb_plm_rx_core;
 
     $display("%0d good blocks, %0d flagged blocks (%0d after the first good word), %0d good words",
              good_blocks, bad_blocks, bad_after_sync, good_words);
+    $display("delivered blocks (x flagged):%s", block_list);
     $display("latency %0d to %0d cycles from the line word with the last payload bit", latency_min,
              latency_max);
     if (good_blocks < 3) fail("fewer than 3 good blocks delivered");
     if (bad_blocks != flagged)
       fail($sformatf("%0d flagged blocks, expected %0d", bad_blocks, flagged));
     fit_latency();
-    // Gaps stretch the latency in cycles, so the limits hold on a continuous line only
-    if (gap_percent == 0 && latency_max > LATENCY_LIMIT) fail("latency above 3375 cycles");
-    if (gap_percent == 0 && latency_min != latency_max) begin
+    // Gaps stretch the latency in cycles, so it is constant on a continuous line only
+    if (line_idle == 0 && latency_max > LATENCY_LIMIT) fail("latency above 3375 cycles");
+    if (line_idle == 0 && latency_min != latency_max) begin
       fail("latency not constant on a continuous line");
     end
     if (errors == 0) $display("TEST PASSED");
