@@ -6,12 +6,13 @@ import pathlib
 import sys
 import time
 import traceback
+from dataclasses import replace
 
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from plm_model import channel, frame, gf, tx  # noqa: E402
+from plm_model import channel, frame, gf, rxgen, tx  # noqa: E402
 from plm_model.frame import FrameFields  # noqa: E402
 from plm_model.rxline import BLOCK_BITS, receive_stream  # noqa: E402
 
@@ -322,6 +323,112 @@ def copy_cases(rng):
                f"lone copy: schedule changed {result.framing.events}")
 
 
+def forge(stream, frame_start, copy, fields, **changes):
+    put_copy(stream, frame_start, copy, replace(fields, **changes).copy_value())
+
+
+def counts_of(result, frame_of, sent):
+    """Blocks whose frame count differs from the count their frame was sent with."""
+    takes = {take.index: take.frame_count for take in result.framing.takes()}
+    return [(index, takes[index], sent.fields[number].frame_count)
+            for index, number in frame_of.items()
+            if index in takes and takes[index] != sent.fields[number].frame_count]
+
+
+def agreement_cases(rng):
+    print("agreement: forged counts of the switch frame in the countdown do not switch early", flush=True)
+    sent = Sent(switch_fields(28, T3, 6, 18), rng)
+    offset = 77
+    stream = sent.stream(rng, offset)
+
+    # Frame 17 has a forged copy 1, an intact copy 2 and a broken copy 3
+    start = offset + 17 * BLOCK_BITS
+    forge(stream, start, 0, sent.fields[17], frame_count=18)
+    break_copies(stream, start, (2,))
+
+    # Frame 13 has only copy 2, forged
+    start = offset + 13 * BLOCK_BITS
+    forge(stream, start, 1, sent.fields[13], frame_count=18)
+    break_copies(stream, start, (0, 2))
+    result = receive_stream(whole_words(stream), 5)
+    frame_of = {index: index + LOCK_FRAME for index in range(28 - LOCK_FRAME)}
+    check_blocks("forged count", result, sent, frame_of, {0}, last_index=18)
+    if result is not None:
+        expect(not counts_of(result, frame_of, sent), f"forged count: counts moved {counts_of(result, frame_of, sent)}")
+        expect([index for index, _ in events(result, "taken")] == [18 - LOCK_FRAME],
+               f"forged count: switch taken {events(result, 'taken')}")
+        expect(not events(result, "overridden"), f"forged count: overrides {events(result, 'overridden')}")
+
+    print("agreement: a third frame that is not agreed does not lock", flush=True)
+    sent = Sent(plain_fields(24, T3), rng)
+    offset = 300
+    stream = sent.stream(rng, offset)
+    start = offset + 2 * BLOCK_BITS
+    forge(stream, start, 0, sent.fields[2], next_code=T4, countdown=3)
+    break_copies(stream, start, (2,))
+    result = receive_stream(whole_words(stream), 5)
+    frame_of = {index: index + 3 for index in range(24 - 3)}
+    check_blocks("unagreed lock block", result, sent, frame_of, {0}, last_index=12)
+    if result is not None:
+        expect(result.lock_bit == offset + 3 * BLOCK_BITS, f"unagreed lock block: lock at bit {result.lock_bit}")
+        expect(not events(result, "announced") and not events(result, "overridden"),
+               f"unagreed lock block: schedule changed {result.framing.events}")
+
+    print("agreement: two unagreed frames in a row move the lock by two frames", flush=True)
+    stream = sent.stream(rng, offset)
+    start = offset + 2 * BLOCK_BITS
+    forge(stream, start, 1, sent.fields[2], next_code=T4, countdown=2)
+    break_copies(stream, start, (0, 2))
+    start = offset + 3 * BLOCK_BITS
+    forge(stream, start, 2, sent.fields[3], code=T4, next_code=T4)
+    break_copies(stream, start, (0,))
+    result = receive_stream(whole_words(stream), 5)
+    frame_of = {index: index + 4 for index in range(24 - 4)}
+    check_blocks("two unagreed", result, sent, frame_of, {0}, last_index=12)
+    if result is not None:
+        expect(result.lock_bit == offset + 4 * BLOCK_BITS, f"two unagreed: lock at bit {result.lock_bit}")
+
+    print("agreement: a forged count in an unagreed third frame breaks every run through it", flush=True)
+    stream = sent.stream(rng, offset)
+    start = offset + 2 * BLOCK_BITS
+    forge(stream, start, 0, sent.fields[2], frame_count=9)
+    break_copies(stream, start, (2,))
+    result = receive_stream(whole_words(stream), 5)
+    frame_of = {index: index + 5 for index in range(24 - 5)}
+    check_blocks("broken chain", result, sent, frame_of, {0}, last_index=10)
+    if result is not None:
+        expect(result.lock_bit == offset + 5 * BLOCK_BITS, f"broken chain: lock at bit {result.lock_bit}")
+
+    print("agreement: a count jump is taken at the first agreed frame", flush=True)
+    fields = plain_fields(26, T3)
+    for number in range(12, 26):
+        fields[number].frame_count = 488 + number
+    sent = Sent(fields, rng)
+    offset = 5
+    stream = sent.stream(rng, offset)
+    break_copies(stream, offset + 12 * BLOCK_BITS, (1, 2))
+    result = receive_stream(whole_words(stream), 5)
+    frame_of = {index: index + LOCK_FRAME for index in range(26 - LOCK_FRAME)}
+    check_blocks("count jump", result, sent, frame_of, {0}, last_index=16)
+    if result is not None:
+        moved = counts_of(result, frame_of, sent)
+        expect(moved == [(12 - LOCK_FRAME, 12, 500)], f"count jump: counts differing from the line {moved}")
+
+
+def wrap_cases(rng):
+    for first_count, label in ((65520, "switch after the wrap"), (65516, "switch frame 0")):
+        print(f"wrap: counts from {first_count}, {label}", flush=True)
+        fields = rxgen.switch_fields(first_count, 30, T3, (4, 20))
+        line = rxgen.build_line(fields, rng, 61)
+        result = receive_stream(line.stream, 5)
+        frame_of = {index: index + LOCK_FRAME for index in range(30 - LOCK_FRAME)}
+        check_blocks(f"wrap {first_count}", result, line, frame_of, {0}, last_index=20)
+        if result is not None:
+            expect([index for index, _ in events(result, "taken")] == [20 - LOCK_FRAME],
+                   f"wrap {first_count}: switch taken {events(result, 'taken')}")
+            expect(not counts_of(result, frame_of, line), f"wrap {first_count}: counts {counts_of(result, frame_of, line)}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=11)
@@ -343,6 +450,8 @@ def main():
         loss_cases(rng)
         switch_cases(rng)
         copy_cases(rng)
+        agreement_cases(rng)
+        wrap_cases(rng)
 
     print(f"test_rxline: {len(failures)} failures in {time.time() - start:.1f} s")
     if failures:

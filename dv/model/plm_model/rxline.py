@@ -177,7 +177,11 @@ class Framing:
 
 
 def find_lock(stream, first_word=0, hits=None):
-    """Offset of the first of three good frames with rising voted counts, from a line word on."""
+    """Offset of the first of three good frames with rising voted counts and an agreed third, from a line word on.
+
+    A run whose third frame is not agreed goes on, which is the run one frame later, so the
+    runs are tried at every hit in order.
+    """
     if hits is None:
         hits = align_hits(stream, stream.size - frame.OH_BITS)
     for offset in hits[np.searchsorted(hits, first_word * frame.W):]:
@@ -195,7 +199,7 @@ def find_lock(stream, first_word=0, hits=None):
             elif view.voted.frame_count != (count + step) & COUNT_MASK:
                 chained = False
                 break
-        if chained:
+        if chained and view.agreed:
             return offset
     return None
 
@@ -259,7 +263,7 @@ def frame_stream(stream):
                 framing.events.append((index, f"slip by {start - expected_offset:+d} bits to bit {start} "
                                               f"(word {start // frame.W})"))
                 frame_count = expected_count
-            elif kind == GOOD:
+            elif kind == GOOD and view.agreed:
                 frame_count = view.voted.frame_count
             else:
                 frame_count = expected_count
