@@ -59,6 +59,16 @@ module plm_tb_line_channel
     int unsigned col;
   } coded_flip_t;
 
+  // Replacement of data bits of one frame-field copy, or a broken CRC
+  typedef struct {
+    longint                       frame;
+    int unsigned                  copy_index;
+    logic [PLM_CRC_DATA_BITS-1:0] mask;
+    logic [PLM_CRC_DATA_BITS-1:0] value;
+    bit                           destroy;
+    bit                           coded;
+  } forge_t;
+
   // Settings
   bit                           enabled = 1'b0;
   int unsigned                  bit_offset = 0;
@@ -75,6 +85,7 @@ module plm_tb_line_channel
   slip_t                        moved                [$];
   gap_t                         gap_plan             [$];
   coded_flip_t                  coded_flips          [$];
+  forge_t                       forges               [$];
   plm_code_e                    code_plan            [longint];
 
   // Gearbox and delivery state
@@ -94,6 +105,7 @@ module plm_tb_line_channel
   longint                       gap_cycles = 0;
   longint                       dropped_bits = 0;
   longint                       inserted_bits = 0;
+  longint                       forged_bits = 0;
 
   // Staircase delta of the coded flips, for the frame on the input and the one before
   logic      [      PLM_N-1:0]  delta                [PLM_N];
@@ -177,6 +189,77 @@ module plm_tb_line_channel
   // Invert an information bit and every parity bit that keeps all codewords valid
   function automatic void coded_flip(longint frame, int unsigned row, int unsigned col);
     coded_flips.push_back('{frame: frame, row: row, col: col});
+  endfunction
+
+  // Replace the masked fields of a frame-field copy and give it a valid CRC
+  function automatic void forge_copy(longint frame, int unsigned copy_index, plm_ff_t value,
+                                     plm_ff_t mask, bit coded);
+    forges.push_back('{frame: frame, copy_index: copy_index, mask: mask[PLM_CRC_DATA_BITS-1:0],
+                     value: value[PLM_CRC_DATA_BITS-1:0], destroy: 1'b0, coded: coded});
+  endfunction
+
+  // Break the CRC of a frame-field copy by inverting one CRC bit
+  function automatic void destroy_copy(longint frame, int unsigned copy_index, bit coded);
+    forges.push_back('{frame: frame, copy_index: copy_index, mask: '0, value: '0,
+                     destroy: 1'b1, coded: coded});
+  endfunction
+
+  function automatic logic [15:0] copy_crc(logic [PLM_CRC_DATA_BITS-1:0] data);
+    logic [15:0] crc = PLM_CRC_INIT;
+    logic        feedback;
+    for (int i = 0; i < PLM_CRC_DATA_BITS; i++) begin
+      feedback = crc[15] ^ data[i];
+      crc = crc << 1;
+      if (feedback) crc ^= PLM_CRC_POLY;
+    end
+    return crc;
+  endfunction
+
+  // Turn the forges of one frame into inverted bits of its word 0
+  function automatic logic [PLM_W-1:0] forge_frame(longint frame, logic [PLM_W-1:0] word);
+    logic        [      PLM_W-1:0] overhead = word;
+    logic        [      PLM_W-1:0] plain = '0;
+    plm_ff_t                       copy;
+    logic        [PLM_FF_BITS-1:0] change;
+    int unsigned                   base;
+    int                            index = 0;
+    string                         what;
+    while (index < forges.size()) begin
+      if (forges[index].frame != frame) begin
+        index++;
+        continue;
+      end
+      base = PLM_AW_BITS + forges[index].copy_index * PLM_FF_BITS;
+      copy = overhead[base+:PLM_FF_BITS];
+      if (forges[index].destroy) begin
+        copy.crc[0] = ~copy.crc[0];
+      end else begin
+        copy[PLM_CRC_DATA_BITS-1:0] = (copy[PLM_CRC_DATA_BITS-1:0] & ~forges[index].mask) |
+            (forges[index].value & forges[index].mask);
+        copy.crc = copy_crc(copy[PLM_CRC_DATA_BITS-1:0]);
+      end
+      change = copy ^ overhead[base+:PLM_FF_BITS];
+      overhead[base+:PLM_FF_BITS] = copy;
+      forged_bits += $countones(change);
+
+      // A coded change stays in the decoded block, a plain one is an error the decoder can fix
+      if (forges[index].coded) begin
+        for (int i = 0; i < PLM_FF_BITS; i++) begin
+          if (change[i]) coded_flip(frame, 0, base + i);
+        end
+      end else begin
+        plain[base+:PLM_FF_BITS] ^= change;
+      end
+      if (forges[index].destroy) what = "destroyed";
+      else what = "forged";
+      if (forges[index].coded) what = {what, ", coded"};
+      $display("[%0d] channel: frame %0d copy %0d %s: count %0d, code %0d, next %0d, %s", edge_i,
+               frame, forges[index].copy_index + 1, what, copy.frame_count, copy.code,
+               copy.next_code, $sformatf("countdown %0d, %0d bits changed", copy.countdown,
+                                         $countones(change)));
+      forges.delete(index);
+    end
+    return plain;
   endfunction
 
   // Name the code of the transmitted frames from the given one on
@@ -297,7 +380,12 @@ module plm_tb_line_channel
     longint             base = input_words * PLM_W;
     longint             word_in_frame = input_words % PLM_WORDS;
     longint             position;
+    logic   [PLM_W-1:0] forged = '0;
     int                 index = 0;
+
+    // Forge the copies first, so that coded forges reach the staircase delta of this frame
+    if (word_in_frame == 0 && forges.size() != 0)
+      forged = forge_frame(input_words / PLM_WORDS, word);
     if (word_in_frame == 0 && (delta_active || coded_flips.size() != 0)) begin
       encode_delta(input_words / PLM_WORDS);
     end
@@ -305,6 +393,7 @@ module plm_tb_line_channel
       result ^= delta_word(word_in_frame);
       coded_bits += $countones(delta_word(word_in_frame));
     end
+    result ^= forged;
 
     // Apply the edits that start before the end of this word, keeping runs that go on
     while (index < edits.size() && edits[index].position < base + PLM_W) begin

@@ -595,6 +595,223 @@ task automatic test_link_own_code();
            u_channel.coded_bits);
 endtask
 
+// Forge the frame count of one copy, with a valid CRC
+function automatic void link_forge_count(longint frame, int unsigned copy_index, longint count,
+                                         bit coded);
+  plm_ff_t value = '0;
+  plm_ff_t mask = '0;
+  value.frame_count = 16'(count);
+  mask.frame_count  = '1;
+  u_channel.forge_copy(frame, copy_index, value, mask, coded);
+endfunction
+
+// Forge the code fields of one copy, with a valid CRC
+function automatic void link_forge_code(longint frame, int unsigned copy_index, plm_code_e code,
+                                        plm_code_e next_code, int unsigned countdown, bit coded);
+  plm_ff_t value = '0;
+  plm_ff_t mask = '0;
+  value.code = code;
+  value.next_code = next_code;
+  value.countdown = PLM_COUNTDOWN_W'(countdown);
+  mask.code = plm_code_e'(1'b1);
+  mask.next_code = plm_code_e'(1'b1);
+  mask.countdown = '1;
+  u_channel.forge_copy(frame, copy_index, value, mask, coded);
+endfunction
+
+// Leave one copy of a frame CRC-valid and break the other two
+function automatic void link_keep_one(longint frame, int unsigned kept, bit coded);
+  for (int unsigned i = 0; i < PLM_FF_COPIES; i++) begin
+    if (i != kept) u_channel.destroy_copy(frame, i, coded);
+  end
+endfunction
+
+// Read the receive frame count while a transmitted frame is halfway through the channel
+task automatic link_check_count(longint frame, bit stay_locked);
+  logic   [31:0] status;
+  longint        count;
+  link_run(commit_edge(frame) + COMMIT_LEAD + FRAME_EDGES / 2, stay_locked);
+  read_reg(PLM_REG_RX_STATUS, status);
+  count = longint'(status[31:16]);
+  $display("[%0d] RX_STATUS frame count %0d halfway through frame %0d", last_done, count, frame);
+
+  // The count of the block in progress, or of the one before while the boundary lags
+  if (count != frame % FRAME_COUNT_WRAP && count != (frame - 1) % FRAME_COUNT_WRAP) begin
+    fail($sformatf("RX_STATUS frame count %0d halfway through frame %0d", count, frame));
+  end
+endtask
+
+// Copy 1 of frame T-1 forged to count T, copy 2 intact, copy 3 broken
+function automatic void link_forge_early(longint target);
+  link_forge_count(target - 1, 0, target, 1'b0);
+  u_channel.destroy_copy(target - 1, 2, 1'b0);
+endfunction
+
+// A forged count of the switch frame on the frame before it, in both directions
+task automatic test_link_forge_early();
+  longint last_frame = 48;
+  longint first_target;
+  longint second_target;
+  link_limit(last_frame, 0);
+  link_start(PLM_CODE_T3, 0, 1.0e-3, 1'b1);
+  link_run(commit_edge(3) + random_offset(0, FRAME_EDGES - 40), 1'b0);
+  link_clear_irq();
+  link_arm(PLM_CODE_T4, SWITCH_MIN + random_offset(0, 3), first_target);
+  link_forge_early(first_target);
+  link_run(commit_edge(first_target) + random_offset(2, 40), 1'b1);
+  link_arm(PLM_CODE_T3, SWITCH_MIN, second_target);
+  link_forge_early(second_target);
+  link_run(frame_end_edge(last_frame), 1'b1);
+  link_check_read("RX_STATUS code after both switches", PLM_REG_RX_STATUS,
+                  32'(1) << LINK_RX_CODE, 32'(PLM_CODE_T3) << LINK_RX_CODE);
+  link_check_read("IRQ_STATUS.RX_CODE_DISAGREE", PLM_REG_IRQ_STATUS,
+                  link_irq(PLM_IRQ_RX_CODE_DISAGREE), 32'h0);
+endtask
+
+// Lock blocks whose copies do not agree, at acquisition and at a relock
+task automatic test_link_forge_lock();
+  longint last_frame = 34;
+  logic [31:0] quiet;
+  link_limit(last_frame, 0);
+  link_shift = longint'(random_below(random_state, PLM_W));
+  link_start_offset = int'(link_shift);
+
+  // Frame 2 completes the first run, with copy 1 announcing a switch and copy 3 broken
+  link_forge_code(2, 0, PLM_CODE_T3, PLM_CODE_T4, 3, 1'b0);
+  u_channel.destroy_copy(2, 2, 1'b0);
+
+  // Lose lock at frame 17, then frame 20 completes the run with only copy 2 valid and forged
+  link_garbage(14, 18);
+  link_forge_code(20, 1, PLM_CODE_T3, PLM_CODE_T4, 2, 1'b0);
+  link_keep_one(20, 1, 1'b0);
+
+  link_start(PLM_CODE_T3, link_start_offset, 0.0, 1'b1);
+  link_run_losses(frame_end_edge(last_frame));
+  link_finish_losses(1);
+  quiet = link_irq(PLM_IRQ_RX_SWITCH_SEEN) | link_irq(PLM_IRQ_RX_CODE_DISAGREE);
+  link_check_read("IRQ_STATUS after the forged lock blocks", PLM_REG_IRQ_STATUS, quiet, 32'h0);
+  link_check_read("RX_STATUS after the forged lock blocks", PLM_REG_RX_STATUS, 32'hF, 32'h1);
+endtask
+
+// An unagreed third frame whose voted copy breaks the count chain, so no run goes on through it
+task automatic test_link_forge_hunt();
+  longint last_frame = 30;
+  link_limit(last_frame, 0);
+  link_shift = longint'(random_below(random_state, PLM_W));
+  link_start_offset = int'(link_shift);
+
+  // Frame 2 votes for count 9 from copy 1 beside an intact copy 2, so frame 5 is the lock block
+  link_forge_count(2, 0, 9, 1'b0);
+  u_channel.destroy_copy(2, 2, 1'b0);
+  link_start(PLM_CODE_T4, link_start_offset, 1.0e-3, 1'b1);
+  link_run(frame_end_edge(last_frame), 1'b0);
+  if (!link_seen_lock) fail("receiver never locked");
+  link_check_read("IRQ_STATUS.RX_CODE_DISAGREE", PLM_REG_IRQ_STATUS,
+                  link_irq(PLM_IRQ_RX_CODE_DISAGREE), 32'h0);
+endtask
+
+// A lone CRC-valid copy with a wrong count, in a countdown and outside, in both codes
+task automatic test_link_forge_lone_count();
+  longint last_frame = 50;
+  longint first_target;
+  longint second_target;
+  longint stray;
+  link_limit(last_frame, 0);
+  link_shift = longint'(random_below(random_state, PLM_W));
+  link_start_offset = int'(link_shift);
+  link_start(PLM_CODE_T3, link_start_offset, 1.0e-3, 1'b1);
+  link_run(commit_edge(3) + random_offset(0, FRAME_EDGES - 40), 1'b0);
+  link_clear_irq();
+
+  // In T3, copy 2 alone names the switch frame three frames early, kept in the decoded block
+  link_arm(PLM_CODE_T4, SWITCH_MIN + random_offset(2, 5), first_target);
+  link_forge_count(first_target - 3, 1, first_target, 1'b1);
+  link_keep_one(first_target - 3, 1, 1'b1);
+
+  // In T4, copy 3 alone carries a far count
+  stray = first_target + 4;
+  link_forge_count(stray, 2, stray + 1000 + random_offset(0, 999), 1'b1);
+  link_keep_one(stray, 2, 1'b1);
+  link_run(commit_edge(first_target) + random_offset(2, 40), 1'b1);
+
+  // In T4, copy 1 alone names the switch frame back to T3 four frames early
+  link_arm(PLM_CODE_T3, SWITCH_MIN, second_target);
+  link_forge_count(second_target - 4, 0, second_target, 1'b0);
+  link_keep_one(second_target - 4, 0, 1'b0);
+  link_check_count(stray, 1'b1);
+  link_check_count(stray + 1, 1'b1);
+  link_run(frame_end_edge(last_frame), 1'b1);
+  link_check_slips(0);
+  link_check_read("RX_STATUS code after both switches", PLM_REG_RX_STATUS,
+                  32'(1) << LINK_RX_CODE, 32'(PLM_CODE_T3) << LINK_RX_CODE);
+  link_check_read("IRQ_STATUS.RX_CODE_DISAGREE", PLM_REG_IRQ_STATUS,
+                  link_irq(PLM_IRQ_RX_CODE_DISAGREE), 32'h0);
+endtask
+
+// No frame of a countdown agreed, nor the first frames after it, so the schedule misses the switch
+task automatic test_link_switch_unagreed(plm_code_e from_code, plm_code_e to_code);
+  localparam longint UnagreedAfter = 3;
+  longint last_frame = 42;
+  longint ahead = SWITCH_MIN + random_offset(0, 3);
+  longint target;
+  link_limit(last_frame, 0);
+  link_shift = longint'(random_below(random_state, PLM_W));
+  link_start_offset = int'(link_shift);
+  link_start(from_code, link_start_offset, 5.0e-4, 1'b0);
+  link_run(commit_edge(4) + random_offset(0, FRAME_EDGES - 40), 1'b0);
+  link_clear_irq();
+  link_arm(to_code, ahead, target);
+
+  // Keep a different single copy of every frame from the committing frame to T + 2
+  for (longint frame = target - ahead; frame < target + UnagreedAfter; frame++) begin
+    link_keep_one(frame, int'(frame % PLM_FF_COPIES), 1'b0);
+  end
+  $display("[%0d] frames %0d to %0d carry one CRC-valid copy", edge_count, target - ahead,
+           target + UnagreedAfter - 1);
+  link_run(frame_end_edge(last_frame), 1'b1);
+  link_check_read(
+      "RX_STATUS after the override", PLM_REG_RX_STATUS,
+      (32'(1) << LINK_RX_CODE) | (32'(1) << LINK_RX_SWITCH_SEEN) | (32'(1) << LINK_RX_DISAGREE),
+      (32'(to_code) << LINK_RX_CODE) | (32'(1) << LINK_RX_DISAGREE));
+  link_check_read("IRQ_STATUS after the override", PLM_REG_IRQ_STATUS,
+                  link_irq(PLM_IRQ_RX_SWITCH_SEEN) | link_irq(PLM_IRQ_RX_CODE_DISAGREE),
+                  link_irq(PLM_IRQ_RX_CODE_DISAGREE));
+endtask
+
+// Two forged copies with different fields beside one intact copy
+task automatic test_link_forge_two();
+  longint last_frame = 44;
+  longint target;
+  link_limit(last_frame, 0);
+  link_shift = longint'(random_below(random_state, PLM_W));
+  link_start_offset = int'(link_shift);
+
+  // Frame 2 would be the lock block: copy 1 announces a switch, copy 2 moves the count
+  link_forge_code(2, 0, PLM_CODE_T3, PLM_CODE_T4, 4, 1'b0);
+  link_forge_count(2, 1, 7, 1'b0);
+  link_start(PLM_CODE_T3, link_start_offset, 1.0e-3, 1'b1);
+  link_run(commit_edge(4) + random_offset(0, FRAME_EDGES - 40), 1'b0);
+  link_clear_irq();
+  link_arm(PLM_CODE_T4, SWITCH_MIN + random_offset(4, 8), target);
+
+  // Frame T-5: copy 1 names the switch frame, copy 3 a shorter countdown
+  link_forge_count(target - 5, 0, target, 1'b0);
+  link_forge_code(target - 5, 2, PLM_CODE_T3, PLM_CODE_T4, 1, 1'b0);
+
+  // Frame T-1: copy 1 looks like the switch frame, copy 2 names it
+  link_forge_code(target - 1, 0, PLM_CODE_T4, PLM_CODE_T4, 0, 1'b0);
+  link_forge_count(target - 1, 1, target, 1'b0);
+
+  // Frame T+2 in T4: copy 2 names T3, copy 3 a far count
+  link_forge_code(target + 2, 1, PLM_CODE_T3, PLM_CODE_T3, 0, 1'b0);
+  link_forge_count(target + 2, 2, target + 300, 1'b0);
+  link_run(frame_end_edge(last_frame), 1'b1);
+  link_check_read("RX_STATUS after the forged pairs", PLM_REG_RX_STATUS, 32'hF,
+                  (32'(PLM_CODE_T4) << LINK_RX_CODE) | 32'h1);
+  link_check_read("IRQ_STATUS.RX_CODE_DISAGREE", PLM_REG_IRQ_STATUS,
+                  link_irq(PLM_IRQ_RX_CODE_DISAGREE), 32'h0);
+endtask
+
 // Run the named link test, found stays low for other names
 task automatic run_link_test(string name, output bit found);
   found = 1'b1;
@@ -617,6 +834,17 @@ task automatic run_link_test(string name, output bit found);
     "rx_gaps_pass": test_link_gaps(LINK_GAPS_PASS, PLM_CODE_T4);
     "rx_count_untrusted": test_link_count_untrusted();
     "rx_own_code": test_link_own_code();
+    "rx_forge_early": test_link_forge_early();
+    "rx_forge_lock": test_link_forge_lock();
+    "rx_forge_hunt": test_link_forge_hunt();
+    "rx_forge_lone_count": test_link_forge_lone_count();
+    "rx_switch_unagreed_t3_t4": test_link_switch_unagreed(PLM_CODE_T3, PLM_CODE_T4);
+    "rx_switch_unagreed_t4_t3": test_link_switch_unagreed(PLM_CODE_T4, PLM_CODE_T3);
+    "rx_forge_two": test_link_forge_two();
+
+    // Generated receive lines, kept out of the receive group that tb_top dispatches
+    "rx_wrap_switch": test_rx_line_file();
+    "rx_wrap_switch_zero": test_rx_line_file();
     default: found = 1'b0;
   endcase
 endtask

@@ -179,3 +179,20 @@ task automatic test_rx_soft_reset();
   read_at(reset_end + 1, PLM_REG_RX_STATUS);
   rx_run_until(frame_end_edge(last_frame));
 endtask
+
+// Drive the receiver from a line file that the reference model wrote
+task automatic test_rx_line_file();
+  localparam longint DrainEdges = 10 * FRAME_EDGES;
+  string       path;
+  int unsigned words;
+  if (!$value$plusargs("line=%s", path)) fail("no +line=<file> given");
+  write_reg(PLM_REG_RX_PASSES, 32'd5);
+  u_trace.metadata("rx_passes", "5");
+  u_trace.metadata("rx_clean_after_startup", "1");
+  words = u_rx_driver.load(path);
+  if (words == 0) fail($sformatf("no line words in %s", path));
+  $display("[%0d] %0d line words queued from %s", edge_count, words, path);
+  max_edges = longint'(edge_count) + longint'(words) + 2 * DrainEdges;
+  rx_run_until(longint'(edge_count) + longint'(words) + DrainEdges);
+  if (!u_rx_driver.idle()) fail("line file not sent by the end");
+endtask
