@@ -255,20 +255,23 @@ three cases. Each planted fault in ``model/run.sh`` shows one of them.
        lost. The good frame takes count T from its voted copy and is decoded
        with the new code.
      - serious
-     - Proposed: take the voted count only from an agreed frame, otherwise the
-       expected count. Not yet in the specification or the RTL.
-     - Model fault 7. No top-level test yet
+     - A good frame takes the voted count only when it is agreed, otherwise
+       the expected count (specification, "Acquisition and lock").
+     - Model fault 7, ``rx_forge_early``, ``rx_forge_lone_count``,
+       ``rx_forge_two``, ``model_rxline_switch``
    * - P2
      - The lock block has one forged copy announcing a switch and one intact
        copy. The schedule takes a switch that was never sent.
      - serious
-     - Proposed: the lock block must be agreed. Not yet in the specification
-       or the RTL.
-     - Model fault 8. No top-level test yet
+     - The lock block must be agreed. A run whose third frame is not agreed
+       goes on and can lock one frame later.
+     - Model fault 8, ``rx_forge_lock``, ``rx_forge_hunt``, ``rx_forge_two``,
+       ``model_rxline_switch``
    * - P3
      - Every frame of a countdown loses its agreed copies, so the receiver
        misses the announcement and decodes frame T with the old code.
      - minor
      - None needed. The own-code check flags those blocks, as the
        specification now states.
-     - Model faults 9 and 12
+     - Model faults 9 and 12, ``rx_switch_unagreed_t3_t4``,
+       ``rx_switch_unagreed_t4_t3``

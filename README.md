@@ -36,7 +36,7 @@ software is [sw/include/plm_fec_regs.h](sw/include/plm_fec_regs.h).
 | Alignment word and three CRC-16 frame-field copies | built, tested at the top level |
 | Staircase encoder for both codes, gearbox to a continuous line | built, tested at unit and top level |
 | Two-write code switch with countdown, refusal of writes while pending | built, tested at the top level, both directions |
-| Receive side of a code switch: schedule, announcement, override, mixed pair | built, tested at the top level under random errors |
+| Receive side of a code switch: schedule, announcement, override, mixed pair | built, tested at the top level under random errors, with forged and destroyed header copies and through the frame-count wrap |
 | Receive framer: search at 512 offsets, lock, loss, slip, relock | built, tested at the top level with a channel that drops, inserts and flips bits |
 | Window flush at a slip or loss, delivery of the block in progress at a loss | built, tested at the top level |
 | Syndrome engine, window memory with merged flip queues | built, tested at unit and top level |
@@ -108,12 +108,10 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 
 | Item | Reason |
 |---|---|
-| Tests listed in `dv/lists/known_failures.txt` fail | Dense corrections into one store bank skip decoder groups (`rx_decode_dense_skip`, `ctrl_rx_count_t4`), and three new receive-core unit tests (`rx_core_slip_t3`, `rx_core_relock_shift`, `rx_core_long_gaps`) disagree with their own expectations, not yet analysed, while the top-level tests of the same features, judged by the reference model, pass |
+| Tests listed in `dv/lists/known_failures.txt` fail | Dense corrections into one store bank skip decoder groups (`rx_decode_dense_skip`, `ctrl_rx_count_t4`) |
 | Decoder groups are skipped when many corrections of one group cross into one store bank | Each store bank queues 8 updates and drains one a cycle, so a dense group freezes the loop for about 8 cycles. Four such groups in one T4 block at 3.0e-3 skip 14 groups, and eight leave the pass busy at the next boundary. The router hand-over and the store queue need widening |
 | The receive decode loop, window memory, deframer, control and the whole top are not synthesized | No run finished; `syn/README.rst` says how `make pnr` will cut the block and that a reduced build is not yet available |
-| A frame's count is taken from its voted copy even when only one copy passes its CRC | The code switch model shows that a lone forged copy can then make a block decode with the new code one frame early. The fix (take the expected count unless the frame is agreed) is not yet in the specification, the model or the RTL |
-| Lock can be declared on a lock block whose copies do not agree | The code switch model shows a forged lone copy can announce a switch that was never sent. The fix (the lock block must be agreed) is not yet in the specification, the model or the RTL |
-| The frame-count wrap through a switch is not tested at the top level | The count starts at 0 after every reset and a switch target is at most 1,023 frames ahead, so reaching 65,535 needs a generated receive line |
+| The transmit frame count never reaches its wrap in a test | The count starts at 0 after every reset and a switch target is at most 1,023 frames ahead. The receive side is tested through the wrap with generated lines (`rx_wrap_switch`, `rx_wrap_switch_zero`) |
 | Coverage and formal targets are not in CI | They follow now that every feature runs at the top level |
 | `.ci/run` within 45 minutes on two cores is not shown, and ten minutes on eight cores is missed | No full run was made under `taskset -c 0,1`. The mutant entry builds a testbench for each of the 30 mutants and takes 30 minutes on eight cores, and `make elab` still takes about 14 minutes, most of it in the Yosys passes over the flat receive path |
 | Mutant m011 is waived | It removes a check that the syndrome check stage repeats. The equivalence is argued in `dv/mutants/waivers.txt`, not proved with eqy |
