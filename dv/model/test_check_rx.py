@@ -12,6 +12,7 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 from plm_model import channel, frame, gf  # noqa: E402
+from plm_model.ctrlcheck import CtrlCheck  # noqa: E402
 from plm_model.frame import FrameFields  # noqa: E402
 from plm_model.rxcheck import RxCheck  # noqa: E402
 from plm_model.rxline import BLOCK_BITS, receive_stream  # noqa: E402
@@ -146,6 +147,7 @@ def main():
         link_cases()
     if options.group in ("all", "base"):
         base_cases()
+        reset_cases()
 
     print(f"test_check_rx: {len(failures)} failures in {time.time() - start:.1f} s")
     if failures:
@@ -199,6 +201,48 @@ def base_cases():
     expect(not judge(lines), f"a trace with an RX_PASSES change fails: {judge(lines)[:1]}")
     wrong = build_trace(words, [(write_edge, 0x020, 1)], lambda period: 5 if period <= 6 else 1)
     expect(judge(wrong), "a change applied two periods early passes")
+
+
+def epoch_bounds(checker):
+    return [(epoch.start, epoch.end, epoch.edges, epoch.beat_edges) for epoch in checker.epochs]
+
+
+def reset_cases():
+    print("receive epochs around soft and hardware resets", flush=True)
+    word = hex512(1)
+    lines = ["M test selftest", "H 0 0", "H 2 1",
+             format_record("I", 3, word), format_record("X", 3, word, "0", "0"),
+             format_record("W", 10, "004", "00000002", "0"),
+             format_record("I", 10, word), format_record("X", 10, word, "0", "1"),
+             format_record("I", 11, word),
+             format_record("W", 20, "004", "00000000", "0"),
+             format_record("I", 21, word), format_record("I", 22, word), format_record("X", 22, word, "0", "0"),
+             "H 30 0", format_record("I", 31, word), "H 33 1",
+             format_record("I", 34, word), format_record("X", 35, word, "0", "0"),
+             format_record("E", 40)]
+
+    # Soft reset written at edge c ends the epoch at c and its release starts one at c + 2
+    wanted = [(3, 10, [3, 10], [3, 10]), (22, 29, [22], [22]), (34, 40, [34], [35])]
+    rx = RxCheck(parse_text("\n".join(lines) + "\n"))
+    rx.split()
+    expect(epoch_bounds(rx) == wanted, f"receive checker epochs {epoch_bounds(rx)}, expected {wanted}")
+    expect(not rx.failures, f"traffic inside the epochs fails: {rx.failures[:1]}")
+    ctrl = CtrlCheck(parse_text("\n".join(lines) + "\n"), log=lambda text: None)
+    ctrl.split()
+    expect(epoch_bounds(ctrl) == wanted, f"control checker epochs {epoch_bounds(ctrl)}, expected {wanted}")
+    expect([epoch.hardware for epoch in ctrl.epochs] == [0, 0, 1],
+           f"hardware reset count by epoch {[epoch.hardware for epoch in ctrl.epochs]}, expected [0, 0, 1]")
+    expect(ctrl.rx_reset_edges == [10, 20] and ctrl.hardware_resets == [0, 30],
+           f"reset edges {ctrl.rx_reset_edges} and {ctrl.hardware_resets}, expected [10, 20] and [0, 30]")
+
+    # Client words and slips while the receiver is held in reset
+    for extra, name in ((format_record("X", 11, word, "0", "0"), "client word"),
+                        (format_record("X", 21, word, "0", "0"), "client word"),
+                        (format_record("S", 32, "1"), "slip record")):
+        check = RxCheck(parse_text("\n".join(lines[:-1] + [extra, lines[-1]]) + "\n"))
+        check.split()
+        expect(any(f"{name} while the receiver is in reset" in text for text in check.failures),
+               f"{extra[:8]}... in a reset passes")
 
 
 if __name__ == "__main__":

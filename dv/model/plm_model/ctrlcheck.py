@@ -6,7 +6,7 @@ from dataclasses import dataclass, field, fields as dataclass_fields, replace
 import numpy as np
 
 from . import channel, frame, rxline, window
-from .rxcheck import RxCheck
+from .rxcheck import PASSES_MASK, PASSES_RESET, REG_RX_PASSES, REG_RX_STATUS, Epoch, EpochSplit, RxCheck
 from .txcheck import TxCheck
 
 BLOCK_BITS = frame.N * frame.N
@@ -14,17 +14,11 @@ BLOCK_BITS = frame.N * frame.N
 # Raised by model versions that stop at a line they do not follow
 NOT_MODELLED = getattr(rxline, "NotModelled", ())
 
-REG_CTRL = 0x004
 REG_IRQ_STATUS = 0x008
 REG_IRQ_ENABLE = 0x00C
-REG_RX_PASSES = 0x020
-REG_RX_STATUS = 0x024
 REG_CNT_CTRL = 0x028
-CTRL_RX_RESET = 1 << 1
 CNT_SNAPSHOT = 1 << 0
 CNT_CLEAR = 1 << 1
-PASSES_RESET = 5
-PASSES_MASK = 0x7
 
 COUNTERS = {
     0x030: "corr_ones",
@@ -77,15 +71,8 @@ def block_period(result, bits):
 
 
 @dataclass
-class RxEpoch:
-    start: int
-    hardware: int
-    end: int = None
+class RxEpoch(Epoch):
     passes: int = PASSES_RESET
-    words: list = field(default_factory=list)
-    edges: list = field(default_factory=list)
-    beats: list = field(default_factory=list)
-    beat_edges: list = field(default_factory=list)
     result: object = None
     history: dict = field(default_factory=dict)
     final: dict = None
@@ -174,72 +161,26 @@ class CtrlCheck:
     # Receive epochs and their model results
 
     def split(self):
-        hardware = -1
-        rx_reset = False
         passes = PASSES_RESET
-        epoch = None
-        pending_start = None
-        pending_close = None
 
-        def close(edge):
-            nonlocal epoch
-            if epoch is not None:
-                epoch.end = edge
-                self.epochs.append(epoch)
-            epoch = None
+        def start(edge, hardware):
+            return RxEpoch(edge, hardware=hardware, passes=passes)
 
-        for record in self.trace.records:
-            edge = record.edge
-            if pending_close is not None and edge > pending_close:
-                close(pending_close)
-                pending_close = None
-            if pending_start is not None and edge >= pending_start:
-                epoch = RxEpoch(pending_start, hardware, passes=passes)
-                pending_start = None
-
-            if record.kind == "H":
-                if record.fields[0] == "0":
-                    if pending_close is not None:
-                        close(pending_close)
-                        pending_close = None
-                    close(edge - 1)
-                    pending_start = None
-                    rx_reset = False
-                    passes = PASSES_RESET
-                    self.hardware_resets.append(edge)
-                else:
-                    hardware += 1
-                    if not rx_reset:
-                        pending_start = edge + 1
-            elif record.kind == "W" and record.fields[2] == "0":
-                address = int(record.fields[0], 16) & ~0x3
-                data = int(record.fields[1], 16)
-                if address == REG_CTRL:
-                    wanted = bool(data & CTRL_RX_RESET)
-                    if wanted and not rx_reset:
-                        pending_close = edge
-                        pending_start = None
-                        self.rx_reset_edges.append(edge)
-                    elif not wanted and rx_reset:
-                        pending_start = edge + 2
-                        self.rx_reset_edges.append(edge)
-                    rx_reset = wanted
-                elif address == REG_RX_PASSES:
-                    passes = data & PASSES_MASK
-                    if epoch is not None and epoch.words:
-                        self.fail(f"edge {edge}: RX_PASSES changes inside a receive epoch, which this "
-                                  f"checker does not follow")
-                    elif epoch is not None:
-                        epoch.passes = passes
-            elif record.kind == "I" and epoch is not None:
-                epoch.words.append(int(record.fields[0], 16))
-                epoch.edges.append(edge)
-            elif record.kind == "X" and epoch is not None:
-                epoch.beats.append((int(record.fields[0], 16), int(record.fields[1]), int(record.fields[2])))
-                epoch.beat_edges.append(edge)
-        if pending_close is not None:
-            close(pending_close)
-        close(self.trace.end_edge)
+        splitter = EpochSplit(self.trace, start)
+        for record, epoch in splitter.records():
+            if record.kind == "H" and record.fields[0] == "0":
+                passes = PASSES_RESET
+            elif (record.kind == "W" and record.fields[2] == "0"
+                  and int(record.fields[0], 16) & ~0x3 == REG_RX_PASSES):
+                passes = int(record.fields[1], 16) & PASSES_MASK
+                if epoch is not None and epoch.words:
+                    self.fail(f"edge {record.edge}: RX_PASSES changes inside a receive epoch, which this "
+                              f"checker does not follow")
+                elif epoch is not None:
+                    epoch.passes = passes
+        self.epochs = splitter.epochs
+        self.hardware_resets = splitter.hardware_resets
+        self.rx_reset_edges = splitter.rx_reset_edges
 
     def model_epoch(self, number, epoch):
         if not epoch.words:

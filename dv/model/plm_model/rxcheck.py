@@ -35,6 +35,7 @@ class Epoch:
 
     start: int
     end: int = None
+    hardware: int = 0
     words: list = field(default_factory=list)
     edges: list = field(default_factory=list)
     beats: list = field(default_factory=list)
@@ -51,6 +52,85 @@ class Epoch:
         return self.edges[-1] + index - len(self.edges) + 1
 
 
+class EpochSplit:
+    """Receive epochs of a trace with their line and client words, and the resets between them.
+
+    make_epoch(start, hardware=n) builds each epoch, where n counts the hardware resets
+    that ended before it, from 0.
+    """
+
+    def __init__(self, trace, make_epoch=Epoch):
+        self.trace = trace
+        self.make_epoch = make_epoch
+        self.epochs = []
+        self.hardware_resets = []
+        self.rx_reset_edges = []
+
+    def records(self):
+        """Yield every record with the epoch that holds it, or None while the receiver is in reset."""
+        hardware = -1
+        hardware_up = False
+        rx_reset = False
+        epoch = None
+        pending_start = None
+        pending_close = None
+
+        def close(edge):
+            nonlocal epoch
+            if epoch is not None:
+                epoch.end = edge
+                self.epochs.append(epoch)
+            epoch = None
+
+        for record in self.trace.records:
+            edge = record.edge
+
+            # A soft reset keeps the traffic of its write edge in the old epoch
+            if pending_close is not None and edge > pending_close:
+                close(pending_close)
+                pending_close = None
+            if pending_start is not None and edge >= pending_start:
+                epoch = self.make_epoch(pending_start, hardware=hardware)
+                pending_start = None
+
+            if record.kind == "H":
+                if record.fields[0] == "0":
+                    if pending_close is not None:
+                        close(pending_close)
+                        pending_close = None
+                    close(edge - 1)
+                    pending_start = None
+                    hardware_up = False
+                    rx_reset = False
+                    self.hardware_resets.append(edge)
+                else:
+                    hardware += 1
+                    hardware_up = True
+                    if not rx_reset:
+                        pending_start = edge + 1
+            elif (record.kind == "W" and record.fields[2] == "0"
+                  and int(record.fields[0], 16) & ~0x3 == REG_CTRL):
+                wanted = bool(int(record.fields[1], 16) & CTRL_RX_RESET)
+                if wanted and not rx_reset:
+                    pending_close = edge
+                    pending_start = None
+                    self.rx_reset_edges.append(edge)
+                elif not wanted and rx_reset:
+                    # The end of rst_ni opens the epoch when the release comes while it is low
+                    if hardware_up:
+                        pending_start = edge + 2
+                    self.rx_reset_edges.append(edge)
+                rx_reset = wanted
+            elif record.kind == "I" and epoch is not None:
+                epoch.words.append(int(record.fields[0], 16))
+                epoch.edges.append(edge)
+            elif record.kind == "X" and epoch is not None:
+                epoch.beats.append((int(record.fields[0], 16), int(record.fields[1]), int(record.fields[2])))
+                epoch.beat_edges.append(edge)
+            yield record, epoch
+        close(self.trace.end_edge if pending_close is None else pending_close)
+
+
 class RxCheck:
     def __init__(self, trace):
         self.trace = trace
@@ -65,85 +145,31 @@ class RxCheck:
     # Split the trace into receive epochs and collect RX_PASSES writes
 
     def split(self):
-        hardware_up = False
-        rx_reset = False
-        passes = PASSES_RESET
-        epoch = None
-        pending_start = None
         writes = [(-1, PASSES_RESET)]
         self.passes_writes = writes
-
-        def close(edge):
-            nonlocal epoch
-            if epoch is not None:
-                epoch.end = edge
-                self.epochs.append(epoch)
-            epoch = None
-
-        pending_close = None
-        for record in self.trace.records:
+        splitter = EpochSplit(self.trace)
+        for record, epoch in splitter.records():
             edge = record.edge
-
-            # A soft reset keeps the traffic of its write edge in the old epoch
-            if pending_close is not None and edge > pending_close:
-                close(pending_close)
-                pending_close = None
-            if pending_start is not None and edge >= pending_start:
-                epoch = Epoch(pending_start)
-                pending_start = None
-
-            if record.kind == "H":
-                if record.fields[0] == "0":
-                    if pending_close is not None:
-                        close(pending_close)
-                        pending_close = None
-                    close(edge - 1)
-                    pending_start = None
-                    hardware_up = False
-                    rx_reset = False
-                    passes = PASSES_RESET
-                    writes.append((edge, PASSES_RESET))
+            if record.kind == "H" and record.fields[0] == "0":
+                writes.append((edge, PASSES_RESET))
+            elif (record.kind == "W" and record.fields[2] == "0"
+                  and int(record.fields[0], 16) & ~0x3 == REG_RX_PASSES):
+                value = int(record.fields[1], 16) & PASSES_MASK
+                if value > PASSES_MAX:
+                    self.fail(f"edge {edge}: RX_PASSES write of {value} answered without PSLVERR")
                 else:
-                    hardware_up = True
-                    if not rx_reset:
-                        pending_start = edge + 1
-            elif record.kind == "W" and record.fields[2] == "0":
-                address = int(record.fields[0], 16) & ~0x3
-                data = int(record.fields[1], 16)
-                if address == REG_CTRL:
-                    wanted = bool(data & CTRL_RX_RESET)
-                    if wanted and not rx_reset:
-                        pending_close = edge
-                        pending_start = None
-                    elif not wanted and rx_reset and hardware_up:
-                        pending_start = edge + 2
-                    rx_reset = wanted
-                elif address == REG_RX_PASSES:
-                    value = data & PASSES_MASK
-                    if value > PASSES_MAX:
-                        self.fail(f"edge {edge}: RX_PASSES write of {value} answered without PSLVERR")
-                    else:
-                        passes = value
-                        writes.append((edge, passes))
+                    writes.append((edge, value))
             elif record.kind == "R" and int(record.fields[0], 16) & ~0x3 == REG_RX_STATUS:
                 if epoch is not None:
                     epoch.reads.append((edge, int(record.fields[1], 16)))
-            elif record.kind == "I":
-                if epoch is not None:
-                    epoch.words.append(int(record.fields[0], 16))
-                    epoch.edges.append(edge)
             elif record.kind == "S":
                 if epoch is None:
                     self.fail(f"edge {edge}: slip record while the receiver is in reset")
                 else:
                     epoch.slips.append((edge, int(record.fields[0])))
-            elif record.kind == "X":
-                if epoch is None:
-                    self.fail(f"edge {edge}: client word while the receiver is in reset")
-                else:
-                    epoch.beats.append((int(record.fields[0], 16), int(record.fields[1]), int(record.fields[2])))
-                    epoch.beat_edges.append(edge)
-        close(self.trace.end_edge if pending_close is None else pending_close)
+            elif record.kind == "X" and epoch is None:
+                self.fail(f"edge {edge}: client word while the receiver is in reset")
+        self.epochs = splitter.epochs
 
     # Expected deliveries of one epoch for one boundary offset
 
