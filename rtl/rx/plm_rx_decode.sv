@@ -34,10 +34,12 @@ module plm_rx_decode
 
   // Issue deadline in cycles after the boundary
   // The last group needs the decoder latency plus read, hand-over and router register cycles to
-  // reach the queues, then a full queue, one arrival and the store pipeline to land. The reserve
-  // covers freeze cycles after the last issue.
+  // reach the queues, then the backlog of one bank, one arrival and the store pipeline to land.
+  // The backlog budget is 8 updates, well below the queue depth, because a full queue is left
+  // only by dense groups issued last. The reserve covers freeze cycles after the last issue.
   localparam int unsigned IssueToRegister = PLM_DEC_LATENCY + 4;
-  localparam int unsigned FinalDrain = IssueToRegister + PLM_QUEUE_DEPTH + 3;
+  localparam int unsigned FinalBacklog = 8;
+  localparam int unsigned FinalDrain = IssueToRegister + FinalBacklog + 3;
   localparam int unsigned FreezeReserve = 16;
   localparam int unsigned IssueDeadline = PLM_WORDS - 1 - FinalDrain - FreezeReserve;
 

@@ -16,8 +16,8 @@ package plm_rx_decode_pkg;
   localparam int unsigned PLM_BLOCK_SLOT_W = $clog2(PLM_BLOCK_SLOTS);
 
   // Update queue per bank and router register entries per bank
-  localparam int unsigned PLM_QUEUE_DEPTH = 8;
-  localparam int unsigned PLM_ROUTER_SLOTS = 4;
+  localparam int unsigned PLM_QUEUE_DEPTH = 32;
+  localparam int unsigned PLM_ROUTER_SLOTS = 8;
 
   // Issue groups, eight consecutive codewords each
   localparam int unsigned PLM_GROUP_W = $clog2(PLM_GROUP_CYCLES);

@@ -26,11 +26,29 @@ module plm_syn_bank
 
   localparam int unsigned Depth = PLM_QUEUE_DEPTH;
   localparam int unsigned Pushes = PLM_ROUTER_SLOTS;
+  localparam int unsigned Groups = Pushes;
+  localparam int unsigned GroupSize = Depth / Groups;
   localparam int unsigned FillW = $clog2(Depth + 1);
   localparam int unsigned IndexW = $clog2(Depth);
+  localparam int unsigned CountW = $clog2(Pushes + 1);
 
   typedef logic [PLM_STORE_ADDR_W-1:0] addr_t;
   typedef logic [FillW-1:0] fill_t;
+  typedef logic [IndexW-1:0] index_t;
+  typedef logic [CountW-1:0] count_t;
+  typedef logic [Pushes-1:0][CountW-1:0] counts_t;
+
+  // Count the ones up to each position in a scan of log depth
+  function automatic counts_t count_through(logic [Pushes-1:0] bits);
+    counts_t sums;
+    for (int unsigned index = 0; index < Pushes; index++) sums[index] = count_t'(bits[index]);
+    for (int unsigned span = 1; span < Pushes; span = span * 2) begin
+      for (int index = Pushes - 1; index >= int'(span); index--) begin
+        sums[index] = sums[index] + sums[index-span];
+      end
+    end
+    return sums;
+  endfunction
 
   typedef struct packed {
     logic           valid;
@@ -58,13 +76,17 @@ module plm_syn_bank
   plm_syn_t issue_taken_q;
   plm_syn_t issue_taken_d;
 
-  // Update queue in age order from entry 0
+  // Update queue, a pool of entries with one head that is served next
   logic [Depth-1:0] queue_valid_q;
   logic [Depth-1:0] queue_valid_d;
   plm_store_key_t queue_key_q[Depth];
   plm_store_key_t queue_key_d[Depth];
   plm_syn_t queue_value_q[Depth];
   plm_syn_t queue_value_d[Depth];
+  index_t head_q;
+  index_t head_d;
+  plm_store_key_t head_key;
+  plm_syn_t head_value;
 
   logic serve_arrival;
   logic serve_head;
@@ -76,7 +98,9 @@ module plm_syn_bank
 
   // Grant the read port and the pipeline entry
   assign serve_arrival = arrive_q.valid && !issue_i && !writeback_i.valid;
-  assign serve_head = queue_valid_q[0] && !issue_i && !writeback_i.valid && !serve_arrival;
+  assign head_key = queue_key_q[head_q];
+  assign head_value = queue_value_q[head_q];
+  assign serve_head = queue_valid_q[head_q] && !issue_i && !writeback_i.valid && !serve_arrival;
   // Keep the macro idle in reset
   // A soft reset that is high at power-up never falls, so the flops clear only at
   // the first edge and would otherwise present random enables and addresses there.
@@ -88,7 +112,7 @@ module plm_syn_bank
     end else if (serve_arrival) begin
       read_addr = key_addr(arrive_q.key);
     end else begin
-      read_addr = key_addr(queue_key_q[0]);
+      read_addr = key_addr(head_key);
     end
   end
 
@@ -106,8 +130,8 @@ module plm_syn_bank
       stage_d.value = arrive_q.value;
     end else if (serve_head) begin
       stage_d.valid = 1'b1;
-      stage_d.key   = queue_key_q[0];
-      stage_d.value = queue_value_q[0];
+      stage_d.key   = head_key;
+      stage_d.value = head_value;
     end
   end
 
@@ -192,99 +216,105 @@ module plm_syn_bank
     end
   end
 
-  // Take queued deltas of the issued entry
+  // Take queued deltas of the issued entry and retire the served head
   logic [Depth-1:0] take;
-  logic [Depth-1:0] keep;
-  logic [Depth-1:0][IndexW-1:0] position;
-  fill_t fill;
-  fill_t kept;
+  logic [Depth-1:0] leave;
+  logic [Depth-1:0] remain;
 
   always_comb begin
     issue_taken_d = '0;
-    fill = '0;
-    kept = '0;
     for (int unsigned entry = 0; entry < Depth; entry++) begin
       take[entry] = issue_i && queue_valid_q[entry] && queue_key_q[entry] == issue_key_i;
       if (take[entry]) issue_taken_d = issue_taken_d ^ queue_value_q[entry];
-      keep[entry] = queue_valid_q[entry] && !take[entry] && !(entry == 0 && serve_head);
-      position[entry] = IndexW'(kept);
-      fill = fill + fill_t'(queue_valid_q[entry]);
-      kept = kept + fill_t'(keep[entry]);
+      leave[entry] = take[entry] || (serve_head && head_q == IndexW'(entry));
     end
+    remain = queue_valid_q & ~leave;
   end
 
-  // Accept all router updates of the cycle or none
-  fill_t push_count;
-  logic  push_accept;
-
-  always_comb begin
-    push_count = '0;
-    for (int unsigned slot = 0; slot < Pushes; slot++) begin
-      push_count = push_count + fill_t'(push_i[slot].valid);
-    end
-  end
-
-  assign push_ready_o = push_count <= fill_t'(Depth) - fill;
-  assign push_accept  = push_ready_o;
-
-  // Merge pushes into later entries or earlier pushes, never into the head
+  // Find the entry each push merges into, never the head
+  // Only registered keys take part, so that the ready towards the shared enable stays short.
   logic [Pushes-1:0][Depth-1:0] merge_entry;
-  logic [Pushes-1:0][Pushes-1:0] merge_push;
   logic [Pushes-1:0] append;
-  logic [Pushes-1:0][FillW-1:0] append_index;
 
   always_comb begin
-    fill_t appended;
-    appended = kept;
-    merge_entry = '0;
-    merge_push = '0;
-    append = '0;
-    append_index = '0;
     for (int unsigned slot = 0; slot < Pushes; slot++) begin
-      if (push_accept && push_i[slot].valid) begin
-        for (int unsigned entry = 1; entry < Depth; entry++) begin
-          merge_entry[slot][entry] = keep[entry] && queue_key_q[entry] == push_i[slot].key;
-        end
-        for (int unsigned earlier = 0; earlier < slot; earlier++) begin
-          merge_push[slot][earlier] = append[earlier] && push_i[earlier].key == push_i[slot].key;
-        end
-        if (merge_entry[slot] == '0 && merge_push[slot] == '0) begin
-          append[slot] = 1'b1;
-          append_index[slot] = appended;
-          appended = appended + 1'b1;
-        end
+      for (int unsigned entry = 0; entry < Depth; entry++) begin
+        merge_entry[slot][entry] = push_i[slot].valid && queue_valid_q[entry] &&
+            head_q != IndexW'(entry) && queue_key_q[entry] == push_i[slot].key;
       end
+      append[slot] = push_i[slot].valid && merge_entry[slot] == '0;
     end
   end
 
-  // Compact the kept entries and place the pushes behind them
+  // Find the first free entry of every group of entries
+  // Each group takes at most one new update a cycle, so that ranks are counted over eight
+  // groups rather than over every entry.
+  logic [ Depth-1:0] first_free;
+  logic [Groups-1:0] group_open;
+
   always_comb begin
-    for (int unsigned target = 0; target < Depth; target++) begin
-      queue_valid_d[target] = 1'b0;
-      queue_key_d[target]   = '0;
-      queue_value_d[target] = '0;
-      for (int unsigned entry = 0; entry < Depth; entry++) begin
-        if (keep[entry] && position[entry] == IndexW'(target)) begin
-          queue_valid_d[target] = 1'b1;
-          queue_key_d[target]   = queue_key_q[entry];
-          queue_value_d[target] = queue_value_q[entry];
-          for (int unsigned slot = 0; slot < Pushes; slot++) begin
-            if (merge_entry[slot][entry]) begin
-              queue_value_d[target] = queue_value_d[target] ^ push_i[slot].value;
-            end
-          end
+    for (int unsigned group = 0; group < Groups; group++) begin
+      logic seen;
+      seen = 1'b0;
+      for (int unsigned member = 0; member < GroupSize; member++) begin
+        first_free[group*GroupSize+member] = !queue_valid_q[group*GroupSize+member] && !seen;
+        seen = seen || !queue_valid_q[group*GroupSize+member];
+      end
+      group_open[group] = seen;
+    end
+  end
+
+  // Accept all router updates of the cycle or none, counting only new entries
+  // Entries that leave in this cycle are not reused before the next one.
+  counts_t open_through;
+  counts_t append_through;
+  logic push_accept;
+
+  assign open_through   = count_through(group_open);
+  assign append_through = count_through(append);
+  assign push_ready_o   = append_through[Pushes-1] <= open_through[Groups-1];
+  assign push_accept    = push_ready_o;
+
+  // Merge into queued entries and write the n-th appended push into the n-th open group
+  // An entry takes at most one push, a merge while it is queued or a new update while it is
+  // free, so one select serves both.
+  logic [Depth-1:0][Pushes-1:0] allocate;
+  logic [Depth-1:0][Pushes-1:0] select;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      plm_store_key_t picked_key;
+      plm_syn_t picked_value;
+      picked_key   = '0;
+      picked_value = '0;
+      for (int unsigned slot = 0; slot < Pushes; slot++) begin
+        allocate[entry][slot] = push_accept && append[slot] && first_free[entry] &&
+            open_through[entry/GroupSize] == append_through[slot];
+        select[entry][slot] = allocate[entry][slot] || (push_accept && merge_entry[slot][entry]);
+        if (select[entry][slot]) begin
+          picked_key   = picked_key | push_i[slot].key;
+          picked_value = picked_value | push_i[slot].value;
         end
       end
-      for (int unsigned slot = 0; slot < Pushes; slot++) begin
-        if (append[slot] && append_index[slot] == FillW'(target)) begin
-          queue_valid_d[target] = 1'b1;
-          queue_key_d[target]   = push_i[slot].key;
-          queue_value_d[target] = push_i[slot].value;
-          for (int unsigned later = 0; later < Pushes; later++) begin
-            if (merge_push[later][slot]) begin
-              queue_value_d[target] = queue_value_d[target] ^ push_i[later].value;
-            end
-          end
+      queue_valid_d[entry] = remain[entry] || allocate[entry] != '0;
+      queue_key_d[entry]   = queue_valid_q[entry] ? queue_key_q[entry] : picked_key;
+      queue_value_d[entry] = (queue_valid_q[entry] ? queue_value_q[entry] : '0) ^ picked_value;
+    end
+  end
+
+  // Keep the head until it leaves, then take the lowest remaining entry
+  // With nothing left the head waits on the lowest free entry, which is where the first
+  // appended push goes.
+  always_comb begin
+    head_d = head_q;
+    if (!remain[head_q]) begin
+      head_d = '0;
+      for (int entry = Depth - 1; entry >= 0; entry--) begin
+        if (!queue_valid_q[entry]) head_d = IndexW'(entry);
+      end
+      if (remain != '0) begin
+        for (int entry = Depth - 1; entry >= 0; entry--) begin
+          if (remain[entry]) head_d = IndexW'(entry);
         end
       end
     end
@@ -293,8 +323,10 @@ module plm_syn_bank
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_valid_q <= '0;
+      head_q <= '0;
     end else begin
       queue_valid_q <= queue_valid_d;
+      head_q <= head_d;
     end
   end
 
@@ -320,11 +352,33 @@ module plm_syn_bank
   // Queue and arrival invariants
   logic [Pushes-1:0] push_hits_issue;
   logic [Pushes-1:0] push_merges_twice;
+  logic [Pushes-1:0] push_repeats_key;
+  logic [Depth-1:0] entry_repeats_key;
+  logic [Depth-1:0] entry_takes_two;
+  fill_t allocated_count;
 
   always_comb begin
+    allocated_count = '0;
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      allocated_count = allocated_count + fill_t'(allocate[entry] != '0);
+      entry_takes_two[entry] = !$onehot0(select[entry]);
+    end
     for (int unsigned slot = 0; slot < Pushes; slot++) begin
       push_hits_issue[slot]   = issue_i && push_i[slot].valid && push_i[slot].key == issue_key_i;
       push_merges_twice[slot] = (merge_entry[slot] & (merge_entry[slot] - 1'b1)) != '0;
+      push_repeats_key[slot]  = 1'b0;
+      for (int unsigned earlier = 0; earlier < slot; earlier++) begin
+        if (push_i[slot].valid && push_i[earlier].valid && push_i[slot].key == push_i[earlier].key)
+          push_repeats_key[slot] = 1'b1;
+      end
+    end
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      entry_repeats_key[entry] = 1'b0;
+      for (int unsigned earlier = 0; earlier < entry; earlier++) begin
+        if (queue_valid_q[entry] && queue_valid_q[earlier] && head_q != IndexW'(entry) &&
+            head_q != IndexW'(earlier) && queue_key_q[entry] == queue_key_q[earlier])
+          entry_repeats_key[entry] = 1'b1;
+      end
     end
   end
 
@@ -334,9 +388,17 @@ module plm_syn_bank
               !(issue_i && arrive_q.valid && arrive_q.key == issue_key_i))
   `PLM_ASSERT(PushNotIssued, clk_i, rst_ni, push_hits_issue == '0)
   `PLM_ASSERT(PushMergesOnce, clk_i, rst_ni, push_merges_twice == '0)
-  `PLM_ASSERT(QueueCompact, clk_i, rst_ni, $onehot0(queue_valid_q + 1'b1))
+  `PLM_ASSERT(PushKeysApart, clk_i, rst_ni, push_repeats_key == '0)
+  `PLM_ASSERT(QueueKeysApart, clk_i, rst_ni, entry_repeats_key == '0)
+  `PLM_ASSERT(HeadHeldWhileQueued, clk_i, rst_ni, queue_valid_q != '0 |-> queue_valid_q[head_q])
+  `PLM_ASSERT(HeadStaysUntilLeft, clk_i, rst_ni,
+              queue_valid_q[head_q] && !leave[head_q] |=> head_q == $past(head_q))
+  `PLM_ASSERT(EveryAppendPlaced, clk_i, rst_ni,
+              push_accept |-> allocated_count == fill_t'(append_through[Pushes-1]))
+  `PLM_ASSERT(EntryTakesOnePush, clk_i, rst_ni, entry_takes_two == '0)
   `PLM_ASSERT(ClearNotWritten, clk_i, rst_ni,
               !(clear_i && stage_q.valid && stage_q.key.slot == clear_slot_i))
+  `PLM_ASSERT_INIT(GroupsEven, Depth == Groups * GroupSize)
   `PLM_ASSERT(
       KeyInRange, clk_i, rst_ni,
       stage_q.valid |-> 32'(stage_q.key.row) < PLM_STORE_ROWS && 32'(stage_q.key.slot) < PLM_PAIR_SLOTS)
