@@ -83,10 +83,14 @@ def plant(received, codes, rng):
             # One codeword gets an update in five consecutive groups
             cells = overload(t, 200, [120, 128, 136, 144, 152], [])
         elif name == "bank_overflow":
-            # Eight updates of one group land in bank 5
+            # Sixteen updates of one group land on 15 entries of bank 5, two per decoder
+            columns = {}
             for lane in range(8):
-                row = 5 + 32 * lane
-                cells += overload(t, row, [240 + lane], [20 + lane, 60 + lane, 350 + lane, 420 + lane])
+                for index in (lane, lane + 7):
+                    columns.setdefault(index, []).append(240 + lane)
+            for index, hit in sorted(columns.items()):
+                spare = [20 + index, 60 + index, 350 + index, 420 + index]
+                cells += overload(t, 5 + 32 * index, hit, spare)
         elif name == "burst":
             # A random 512-bit run inside one line word
             start = 480 * 300 + 17
@@ -108,27 +112,49 @@ def plant(received, codes, rng):
     return no_pass
 
 
-def plant_dense(received, sent, codes, block, groups, bank, budget):
-    """t errors in every row of the first groups, all in columns of one store bank.
+def thin(bits, sent, keep, budget, seed):
+    """Clear random errors outside the cells in keep until the block holds no more than budget."""
+    errors = np.argwhere((bits != sent) & ~keep)
+    allowed = max(0, budget - int((bits != sent)[keep].sum()))
+    if len(errors) > allowed:
+        rng = np.random.default_rng(seed)
+        for row, column in errors[rng.permutation(len(errors))[allowed:]]:
+            bits[row, column] ^= 1
+    return min(len(errors), allowed)
 
-    Random errors in the rest of the block are thinned to keep it within the budget.
+
+def plant_dense(received, sent, codes, block, groups, banks, split, budget):
+    """t errors in each codeword of the first groups of a pair, all crossing into the given banks.
+
+    The errors of a row take turns over the banks. With split, half of each codeword's errors
+    move into its column of the older block, in rows of the same banks. Random errors in the
+    rest of both blocks are thinned to keep each block within the budget.
     """
     t = gf.T_OF_CODE[codes[block]]
-    columns = list(range(bank, N, 32))
-    rows = 8 * groups
-    bits = received[block]
-    bits[:rows] = sent[block][:rows]
-    for row in range(rows):
-        for error in range(t):
-            bits[row, columns[(row * t + error) % len(columns)]] ^= 1
-    dense = rows * t
-    background = np.argwhere(bits[rows:] != sent[block][rows:])
-    allowed = max(0, budget - dense)
-    if len(background) > allowed:
-        rng = np.random.default_rng(block)
-        for row, column in background[rng.permutation(len(background))[allowed:]]:
-            bits[rows + row, column] ^= 1
-    return dense, min(len(background), allowed)
+    codewords = 8 * groups
+    in_row = t - t // 2 if split else t
+    in_column = t - in_row
+    lines = [list(range(bank, N, 32)) for bank in banks]
+    newer = received[block]
+    older = received[block - 1]
+    newer[:codewords] = sent[block][:codewords]
+    if split:
+        older[:, :codewords] = sent[block - 1][:, :codewords]
+    for codeword in range(codewords):
+        for error in range(in_row):
+            choices = lines[error % len(lines)]
+            newer[codeword, choices[(codeword * in_row + error) % len(choices)]] ^= 1
+        for error in range(in_column):
+            choices = lines[error % len(lines)]
+            older[choices[(codeword * in_column + error) % len(choices)], codeword] ^= 1
+    keep = np.zeros((N, N), dtype=bool)
+    keep[:codewords] = True
+    background = thin(newer, sent[block], keep, budget, block)
+    if split:
+        keep = np.zeros((N, N), dtype=bool)
+        keep[:, :codewords] = True
+        background += thin(older, sent[block - 1], keep, budget, block - 1)
+    return codewords * t, background
 
 
 def pack(syn):
@@ -150,7 +176,12 @@ def main():
     parser.add_argument("--dense-groups", type=int, default=0,
                         help="groups of the dense block with t errors a row in one store bank")
     parser.add_argument("--dense-block", type=int, default=20)
-    parser.add_argument("--dense-bank", type=int, default=5)
+    parser.add_argument("--dense-bank", default="5", help="comma-separated store banks")
+    parser.add_argument("--dense-split", action="store_true",
+                        help="move half of each dense codeword's errors into the older block")
+    parser.add_argument("--invert-block", type=int, default=-1,
+                        help="block in which a run of whole rows is inverted, from row 100 column 200")
+    parser.add_argument("--invert-rows", type=int, default=5)
     options = parser.parse_args()
 
     start = time.time()
@@ -172,11 +203,18 @@ def main():
     no_pass = plant(received, codes, rng) if options.directed else set()
     if options.dense_groups:
         budget = int(round(max(options.ber, 1e-9) * N * N))
+        banks = [int(value) for value in options.dense_bank.split(",")]
         dense, background = plant_dense(received, [block.reshape(N, N) for block in sent], codes,
-                                        options.dense_block, options.dense_groups,
-                                        options.dense_bank, budget)
+                                        options.dense_block, options.dense_groups, banks,
+                                        options.dense_split, budget)
         print(f"block {options.dense_block}: {dense} errors in {options.dense_groups} dense groups "
               f"on bank {options.dense_bank}, {background} random errors, budget {budget}", flush=True)
+    if options.invert_block >= 0:
+        # Invert a run of row lengths, so that every column of the block holds that many errors
+        start = 100 * N + 200
+        flat = received[options.invert_block].reshape(-1)
+        flat[start:start + options.invert_rows * N] ^= 1
+        print(f"block {options.invert_block}: {options.invert_rows * N} bits inverted", flush=True)
     errors = sum(int((r ^ s).sum()) for r, s in zip(received, sent))
     print(f"encoded {count} blocks, {errors} bit errors", flush=True)
 

@@ -128,8 +128,8 @@ module plm_rx_decode_tb;
         end
         for (int unsigned slot = 0; slot < PLM_ROUTER_SLOTS; slot++) begin
           if (dut.u_store.g_bank[bank].u_bank.push_accept && dut.u_store.push_i[bank][slot].valid &&
-              dut.u_store.g_bank[bank].u_bank.queue_valid_q[0] &&
-              dut.u_store.g_bank[bank].u_bank.queue_key_q[0] == dut.u_store.push_i[bank][slot].key) begin
+              dut.u_store.g_bank[bank].u_bank.queue_valid_q[dut.u_store.g_bank[bank].u_bank.head_q] &&
+              dut.u_store.g_bank[bank].u_bank.head_key == dut.u_store.push_i[bank][slot].key) begin
             bank_head_push[bank]++;
           end
         end
@@ -153,6 +153,19 @@ module plm_rx_decode_tb;
         if (dut.u_router.update_steps != '0) cov_bank_overflow++;
         if (dut.u_router.flip_steps != '0) cov_flip_overflow++;
       end
+    end
+  end
+
+  // Sort frozen cycles by their cause
+  int unsigned freeze_by_bank;
+  int unsigned freeze_by_flip_ready;
+  int unsigned freeze_by_steps;
+
+  always @(posedge clk) begin
+    if (rst_n && !dut.u_router.enable_o) begin
+      if (!dut.u_router.register_clears) freeze_by_bank++;
+      else if (!dut.u_router.flips_clear) freeze_by_flip_ready++;
+      else freeze_by_steps++;
     end
   end
 
@@ -388,6 +401,9 @@ module plm_rx_decode_tb;
              tail_most);
     $display("freeze %0d cycles in all, at most %0d in a pass, %0d groups skipped", freeze_total,
              freeze_most, skipped_total);
+    $display(
+        "frozen cycles by cause: %0d for a store bank, %0d for flip_ready, %0d for hand-over steps",
+        freeze_by_bank, freeze_by_flip_ready, freeze_by_steps);
     $display("simulation done, trace in %s", trace_path);
     $display("TEST PASSED");
     $finish;
