@@ -10,6 +10,7 @@ const
   BANKS : 2;
   DECODE_STAGES : 2;
   QUEUE_DEPTH : 2;
+  ROUTER_SLOTS : 2;
 
   -- Decoder output
   FLIPS_PER_CODEWORD : 1;
@@ -19,7 +20,7 @@ const
 
   -- Claimed bounds, in cycles that are not frozen
   DRAIN_BOUND : DECODE_STAGES + 1;
-  FINAL_BOUND : DECODE_STAGES + QUEUE_DEPTH + 2;
+  FINAL_BOUND : DECODE_STAGES + QUEUE_DEPTH + 3;
   FREEZE_BOUND : 2;
   COUNTER_LIMIT : 15;
 
@@ -87,8 +88,6 @@ type
     read_stage : op_t;
     write_stage : op_t;
   end;
-
-  push_kind_t : enum { PUSH_NONE, PUSH_PLAIN, PUSH_MERGEABLE, PUSH_WATCHED };
 
 var
   stages : array [stage_t] of group_result_t;
@@ -164,30 +163,12 @@ begin
   return count;
 end;
 
--- Pick the update a bank accepts this cycle, other entries first
-function push_kind(bank : bank_t) : push_kind_t;
-begin
-  if router.plain[bank] != 0 then
-    return PUSH_PLAIN;
-  endif;
-  if router.mergeable[bank] != 0 then
-    return PUSH_MERGEABLE;
-  endif;
-  if bank = watch_bank() & router.watched_delta != 0 then
-    return PUSH_WATCHED;
-  endif;
-  return PUSH_NONE;
-end;
-
--- Queued entry that a push may merge into, never the head because it may leave now
-function merge_entry(bank : bank_t; kind : push_kind_t) : fill_t;
+-- Entry that the watched update merges into, never the head because it may leave now
+function watched_merge_entry(bank : bank_t) : fill_t;
 begin
   for entry : entry_t do
     if banks[bank].queue[entry].valid & (entry != 0 | FAULT = FAULT_MERGE_INTO_HEAD) then
-      if kind = PUSH_WATCHED & banks[bank].queue[entry].watched then
-        return entry;
-      endif;
-      if kind = PUSH_MERGEABLE & !banks[bank].queue[entry].watched then
+      if banks[bank].queue[entry].watched then
         return entry;
       endif;
     endif;
@@ -195,31 +176,56 @@ begin
   return QUEUE_DEPTH;
 end;
 
-function push_accepted(bank : bank_t) : boolean;
+-- Other entries that mergeable updates may merge into, one update each
+function merge_targets(bank : bank_t) : fill_t;
 var
-  kind : push_kind_t;
+  count : fill_t;
 begin
-  kind := push_kind(bank);
-  if kind = PUSH_NONE then
+  count := 0;
+  for entry : entry_t do
+    if banks[bank].queue[entry].valid & (entry != 0 | FAULT = FAULT_MERGE_INTO_HEAD) then
+      if !banks[bank].queue[entry].watched then
+        count := count + 1;
+      endif;
+    endif;
+  endfor;
+  return count;
+end;
+
+function merged_others(bank : bank_t) : update_count_t;
+begin
+  if router.mergeable[bank] < merge_targets(bank) then
+    return router.mergeable[bank];
+  endif;
+  return merge_targets(bank);
+end;
+
+-- Router updates of a bank that need a free entry
+function appends_needed(bank : bank_t) : 0..3*GROUP_UPDATES;
+var
+  count : 0..3*GROUP_UPDATES;
+begin
+  count := router.plain[bank] + router.mergeable[bank] - merged_others(bank);
+  if bank = watch_bank() & router.watched_delta != 0 & watched_merge_entry(bank) = QUEUE_DEPTH then
+    count := count + 1;
+  endif;
+  return count;
+end;
+
+-- A bank takes every router update in one cycle or none, counting entries free at the edge
+function push_accepted(bank : bank_t) : boolean;
+begin
+  if bank_updates(router, bank) = 0 | bank_updates(router, bank) > ROUTER_SLOTS then
     return false;
   endif;
-  if kind != PUSH_PLAIN & merge_entry(bank, kind) != QUEUE_DEPTH then
-    return true;
-  endif;
-  return queue_fill(bank) < QUEUE_DEPTH;
+  return appends_needed(bank) <= QUEUE_DEPTH - queue_fill(bank);
 end;
 
 -- Freeze when a bank cannot take every router update this cycle
 function router_blocked() : boolean;
-var
-  left : 0..3*GROUP_UPDATES;
 begin
   for bank : bank_t do
-    left := bank_updates(router, bank);
-    if push_accepted(bank) then
-      left := left - 1;
-    endif;
-    if left != 0 then
+    if bank_updates(router, bank) != 0 & !push_accepted(bank) then
       return true;
     endif;
   endfor;
@@ -389,10 +395,11 @@ var
   entering : array [bank_t] of op_t;
   taken : array [bank_t] of array [entry_t] of boolean;
   accepted : array [bank_t] of boolean;
-  kind : array [bank_t] of push_kind_t;
   merge_at : array [bank_t] of fill_t;
+  appends : array [bank_t] of 0..3*GROUP_UPDATES;
   fill : array [bank_t] of fill_t;
   tail : fill_t;
+  watched_push : boolean;
   slot : slot_t;
   codeword : codeword_t;
   bank : bank_t;
@@ -417,13 +424,12 @@ begin
   endif;
   assert !(issuing & frozen) "issue while frozen";
   for b : bank_t do
-    kind[b] := push_kind(b);
     accepted[b] := push_accepted(b);
     fill[b] := queue_fill(b);
-    if kind[b] = PUSH_PLAIN then
-      merge_at[b] := QUEUE_DEPTH;
-    else
-      merge_at[b] := merge_entry(b, kind[b]);
+    appends[b] := appends_needed(b);
+    merge_at[b] := QUEUE_DEPTH;
+    if b = watch_bank() & router.watched_delta != 0 then
+      merge_at[b] := watched_merge_entry(b);
     endif;
   endfor;
 
@@ -464,7 +470,7 @@ begin
           for entry : entry_t do
             if old_banks[bank].queue[entry].valid then
               if old_banks[bank].queue[entry].watched then
-                assert !(kind[bank] = PUSH_WATCHED & merge_at[bank] = entry) "merge into an entry taken by issue";
+                assert !(merge_at[bank] = entry) "merge into an entry taken by issue";
                 taken[bank][entry] := true;
                 value := value + old_banks[bank].queue[entry].delta;
                 carried := carried + old_banks[bank].queue[entry].delta;
@@ -502,9 +508,10 @@ begin
     banks[b].read_stage := entering[b];
   endfor;
 
-  -- Merge, retire and append queue entries
+  -- Merge, retire and append queue entries, the watched update last
   for b : bank_t do
-    if accepted[b] & kind[b] = PUSH_WATCHED & merge_at[b] != QUEUE_DEPTH then
+    watched_push := b = watch_bank() & router.watched_delta != 0;
+    if accepted[b] & watched_push & merge_at[b] != QUEUE_DEPTH then
       banks[b].queue[merge_at[b]].delta := banks[b].queue[merge_at[b]].delta + router.watched_delta;
     endif;
     for entry : entry_t do
@@ -513,25 +520,30 @@ begin
       endif;
     endfor;
     compact(b);
-    if accepted[b] & merge_at[b] = QUEUE_DEPTH then
-      assert fill[b] < QUEUE_DEPTH "push into a full queue";
-      tail := queue_fill(b);
-      banks[b].queue[tail].valid := true;
-      banks[b].queue[tail].watched := kind[b] = PUSH_WATCHED;
-      if kind[b] = PUSH_WATCHED then
-        banks[b].queue[tail].delta := router.watched_delta;
-      endif;
+    if accepted[b] then
+      assert appends[b] <= QUEUE_DEPTH - fill[b] "push into a full queue";
+      for entry : entry_t do
+        if appends[b] != 0 & !banks[b].queue[entry].valid then
+          tail := entry;
+          banks[b].queue[tail].valid := true;
+          banks[b].queue[tail].watched := false;
+          appends[b] := appends[b] - 1;
+          if appends[b] = 0 & watched_push & merge_at[b] = QUEUE_DEPTH then
+            banks[b].queue[tail].watched := true;
+            banks[b].queue[tail].delta := router.watched_delta;
+          endif;
+        endif;
+      endfor;
+      assert appends[b] = 0 "appended update lost";
     endif;
   endfor;
 
   -- Remove pushed updates from the router, or drop all of them without freeze
   for b : bank_t do
     if accepted[b] then
-      if kind[b] = PUSH_PLAIN then
-        router.plain[b] := router.plain[b] - 1;
-      elsif kind[b] = PUSH_MERGEABLE then
-        router.mergeable[b] := router.mergeable[b] - 1;
-      else
+      router.plain[b] := 0;
+      router.mergeable[b] := 0;
+      if b = watch_bank() then
         router.watched_delta := 0;
       endif;
     endif;
