@@ -212,8 +212,14 @@ Each row gives the finding, the change and what covers it.
    * - C5
      - The longest T4 pass came within 23 cycles of skipping groups.
      - serious
-     - Not fixed. Dense corrections into one store bank skip groups.
-     - ``rx_decode_dense``, ``rx_decode_dense_skip`` (fails, known issue)
+     - The router register holds 8 updates a bank and each store bank a
+       32-entry merging pool, so a dense group costs only the flip-lane steps
+       it needs anyway. A group with more than 8 half-rows of flips still
+       freezes on the 8 flip lanes (known issue).
+     - ``rx_decode_dense``, ``rx_decode_dense_skip``, ``rx_decode_dense_eight``,
+       ``rx_decode_dense_two_banks``, ``rx_decode_dense_split``;
+       ``rx_decode_inverted_rows`` and ``ctrl_rx_count_t4`` fail on the flip
+       lanes (known issue)
    * - C6
      - The soft-reset nets were formed by gates in the top level, and the
        release of ``rst_ni`` was not specified.
@@ -275,3 +281,48 @@ three cases. Each planted fault in ``model/run.sh`` shows one of them.
        specification now states.
      - Model faults 9 and 12, ``rx_switch_unagreed_t3_t4``,
        ``rx_switch_unagreed_t4_t3``
+
+Store widening
+--------------
+
+The wider router register and store queue of finding C5 were reviewed from the
+plan of the change alone, before its tests ran.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - A T4 group whose 32 corrections reach 15 entries of pair j-1 and 15 of
+       pair j+1 in one bank overflows a 16-entry queue, freezes the loop for
+       15 cycles and skips groups.
+     - serious
+     - The queue holds 32 entries, so a 30-entry group is taken without a
+       freeze of the store.
+     - ``rx_decode_dense_split`` (0 groups skipped, 48 freeze cycles, all on
+       the flip lanes)
+   * - W2
+     - The plan's final drain used 16 cycles from issue to the router
+       register where the design has 20, and a queue that holds more updates
+       than the drain budget at the issue deadline lets a pass end after the
+       boundary.
+     - serious
+     - Partly fixed. The issue deadline uses 20 cycles and budgets 8 queued
+       updates a bank (``L + 8 + 3``). A pass that reaches the issue deadline
+       with more than 8 updates queued in one bank can still end after the
+       boundary (known issue).
+     - ``decode_pipeline.m`` for the bound; no test reaches the deadline with
+       a long queue
+   * - W3
+     - If the new head were picked from the entries valid before the cycle, an
+       update appended in the cycle that the head leaves would never be served.
+     - serious
+     - An empty queue keeps its head on the lowest free entry, which is where
+       the first appended update goes. An assertion requires a valid head in a
+       queue that is not empty.
+     - ``HeadHeldWhileQueued`` in every decode test

@@ -97,7 +97,7 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | Pass length, t=3 at 2.0e-3 (median / 99% / max) | issue within cycle 406 | 390 / 398 / 404 cycles, last issue at most cycle 378 | `make test-long`, `dv/unit/rx_decode/margin_report.py` |
 | Pass length, t=4 at 3.0e-3 (median / 99% / max) | issue within cycle 406 | 411 / 423 / 426 cycles, last issue at most cycle 393 | `make test-long`, `dv/unit/rx_decode/margin_report.py` |
 | Freeze cycles in one pass, t=3 / t=4 (median / max) | counted against the deadline | 9 / 23 and 30 / 44 | `make test-long` |
-| Skipped decoder groups at the target rates | none | 0 in random errors; 14 with dense corrections into one store bank (known issue) | `rx_decode_t4`, `rx_decode_dense_skip` |
+| Skipped decoder groups | none | 0 in random errors at the target rates and in four dense cases with up to 30 crossing updates of one group in one store bank; 2 after five inverted rows (known issue) | `rx_decode_t4`, `rx_decode_dense_skip`, `rx_decode_dense_eight`, `rx_decode_dense_two_banks`, `rx_decode_dense_split`, `rx_decode_inverted_rows` |
 | Client words a frame, saturating client | 421 (t=3), 412 (t=4) | 421, 412 | `tx_t3_saturate`, `tx_t4_saturate` |
 | Steady 200 Gb/s client held off | never | never | `tx_steady_200g` |
 | Setup slack at the slow corner after synthesis, per unit, 450 MHz | no negative slack | +328 ps (plm_tx_framer) to +1,260 ps (plm_syndrome_engine), no wires; receive decode loop, window memory, deframer and control not measured | `make synth`, table in `syn/README.rst` |
@@ -108,8 +108,10 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 
 | Item | Reason |
 |---|---|
-| Tests listed in `dv/lists/known_failures.txt` fail | Dense corrections into one store bank skip decoder groups (`rx_decode_dense_skip`, `ctrl_rx_count_t4`) |
-| Decoder groups are skipped when many corrections of one group cross into one store bank | Each store bank queues 8 updates and drains one a cycle, so a dense group freezes the loop for about 8 cycles. Four such groups in one T4 block at 3.0e-3 skip 14 groups, and eight leave the pass busy at the next boundary. The router hand-over and the store queue need widening |
+| Tests listed in `dv/lists/known_failures.txt` fail | Groups with more than 8 half-rows of flips skip decoder groups (`rx_decode_inverted_rows`, `ctrl_rx_count_t4`) |
+| Decoder groups are skipped when a group flips more than 8 half-rows | The window memory takes 8 flips a cycle, so a group whose corrections reach more than 8 half-rows freezes the loop for the extra steps. After five inverted rows in T4 this skips 2 groups. Widening to 16 flip lanes needs a deeper flip queue in the window memory |
+| A pass can end after the block boundary when the last groups leave a long store queue | The issue deadline budgets 8 queued updates a store bank, and a bank can hold 32. Only dense groups among the last ones issued can leave more than 8, and no test reaches the deadline that way |
+| The store queues cost about 43,000 more flops than before | The 32-entry merging pool a bank and the 8-slot router register are sized for 30 crossing updates of one group in one bank |
 | The receive decode loop, window memory, deframer, control and the whole top are not synthesized | No run finished; `syn/README.rst` says how `make pnr` will cut the block and that a reduced build is not yet available |
 | The transmit frame count never reaches its wrap in a test | The count starts at 0 after every reset and a switch target is at most 1,023 frames ahead. The receive side is tested through the wrap with generated lines (`rx_wrap_switch`, `rx_wrap_switch_zero`) |
 | Coverage and formal targets are not in CI | They follow now that every feature runs at the top level |
