@@ -189,7 +189,9 @@ Each row gives the finding, the change and what covers it.
      - ``plm_tb_syn_check`` in every top-level test (125 pairs compared in
        ``rx_t4_ber``, 165 across the mixed pairs of ``rx_switch_t3_t4``) and in
        ``make test-long`` (2,060 pairs in each long run, measured before the
-       receive changes). A planted dropped update was not run against it
+       receive changes). With the store pipeline's write bypass removed in a
+       copy of the RTL (a deliberate test fault), it stopped ``rx_t4_ber`` at
+       boundary 6 on two codewords of pair slot 3
    * - C2
      - With long gaps on the receive line, a pass could flip row 0 of B(m-6)
        before the deframer read its count, so the count depended on the gaps.
