@@ -78,6 +78,24 @@ module plm_bch_locator
 
   plm_bch_mode_e mode_d;
 
+  // Look tables up through a multiplexer tree on the index bits in synthesis
+  // Yosys turns a constant table indexed by a signal into a ROM, which the flow's memory check
+  // refuses. Simulation indexes the table directly, which runs many times faster.
+  function automatic gf_t gf_lookup(gf_table_t entries, gf_t index);
+`ifdef SYNTHESIS
+    gf_table_t level;
+    level = entries;
+    for (int unsigned bit_index = 0; bit_index < PLM_M; bit_index++) begin
+      for (int unsigned entry = 0; entry < (GF_SIZE >> (bit_index + 1)); entry++) begin
+        level[entry] = index[bit_index] ? level[2*entry+1] : level[2*entry];
+      end
+    end
+    return level[0];
+`else
+    return entries[index];
+`endif
+  endfunction
+
   // Stage 1, products of the syndromes
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
@@ -85,8 +103,8 @@ module plm_bch_locator
       s1_1_q <= syn_i.s1;
       s3_1_q <= syn_i.s3;
       s7_1_q <= syn_i.s7;
-      s1_inverse_1_q <= INVERSE_TABLE[syn_i.s1];
-      s1_inverse_cube_q <= INVERSE_CUBE_TABLE[syn_i.s1];
+      s1_inverse_1_q <= gf_lookup(INVERSE_TABLE, syn_i.s1);
+      s1_inverse_cube_q <= gf_lookup(INVERSE_CUBE_TABLE, syn_i.s1);
       d3_1_q <= gf_mul(syn_i.s1, gf_square(syn_i.s1)) ^ syn_i.s3;
       b3_1_q <= gf_mul(syn_i.s1, gf_fourth(syn_i.s1)) ^ syn_i.s5;
       b4_q <= gf_mul(syn_i.s1, gf_square(syn_i.s3)) ^ syn_i.s7;
@@ -123,9 +141,9 @@ module plm_bch_locator
       n4_2_q <= gf_mul(d3_1_q, b4_q ^ s1p4_s3_q ^ s1p2_s5_q) ^ gf_square(b3_1_q);
       lambda3_q <= gf_square(d3_1_q) ^ gf_mul(s1_1_q, n23_q);
       quad_index_q <= gf_mul(d3_1_q, s1_inverse_cube_q);
-      d3_five_halves_q <= FIVE_HALVES_TABLE[d3_1_q];
-      d3_inverse_root_q <= INVERSE_ROOT_TABLE[d3_1_q];
-      b3_inverse_three_halves_q <= INVERSE_THREE_HALVES_TABLE[b3_1_q];
+      d3_five_halves_q <= gf_lookup(FIVE_HALVES_TABLE, d3_1_q);
+      d3_inverse_root_q <= gf_lookup(INVERSE_ROOT_TABLE, d3_1_q);
+      b3_inverse_three_halves_q <= gf_lookup(INVERSE_THREE_HALVES_TABLE, b3_1_q);
     end
   end
 
@@ -155,7 +173,7 @@ module plm_bch_locator
       s1_inverse_3_q <= s1_inverse_2_q;
       d3_3_q <= d3_2_q;
       d4_3_q <= d4_2_q;
-      d4_inverse3_q <= INVERSE_TABLE[d4_2_q];
+      d4_inverse3_q <= gf_lookup(INVERSE_TABLE, d4_2_q);
       n2_3_q <= n2_2_q;
       n3_3_q <= n3_2_q;
       n4_3_q <= n4_2_q;

@@ -112,6 +112,69 @@ module plm_bch_roots
   logic [LANE_W-1:0] degree_d;
   logic zero_lane;
 
+  // Look tables up through a multiplexer tree on the index bits in synthesis
+  // Yosys turns a constant table indexed by a signal into a ROM, which the flow's memory check
+  // refuses. Simulation indexes the table directly, which runs many times faster.
+  function automatic gf_t gf_lookup(gf_table_t entries, gf_t index);
+`ifdef SYNTHESIS
+    gf_table_t level;
+    level = entries;
+    for (int unsigned bit_index = 0; bit_index < PLM_M; bit_index++) begin
+      for (int unsigned entry = 0; entry < (GF_SIZE >> (bit_index + 1)); entry++) begin
+        level[entry] = index[bit_index] ? level[2*entry+1] : level[2*entry];
+      end
+    end
+    return level[0];
+`else
+    return entries[index];
+`endif
+  endfunction
+
+  function automatic logic flag_lookup(gf_flags_t entries, gf_t index);
+`ifdef SYNTHESIS
+    gf_flags_t level;
+    level = entries;
+    for (int unsigned bit_index = 0; bit_index < PLM_M; bit_index++) begin
+      for (int unsigned entry = 0; entry < (GF_SIZE >> (bit_index + 1)); entry++) begin
+        level[entry] = index[bit_index] ? level[2*entry+1] : level[2*entry];
+      end
+    end
+    return level[0];
+`else
+    return entries[index];
+`endif
+  endfunction
+
+  function automatic gf_matrix_t solver_lookup(matrix_table_t entries, gf_t index);
+`ifdef SYNTHESIS
+    matrix_table_t level;
+    level = entries;
+    for (int unsigned bit_index = 0; bit_index < PLM_M; bit_index++) begin
+      for (int unsigned entry = 0; entry < (GF_SIZE >> (bit_index + 1)); entry++) begin
+        level[entry] = index[bit_index] ? level[2*entry+1] : level[2*entry];
+      end
+    end
+    return level[0];
+`else
+    return entries[index];
+`endif
+  endfunction
+
+  function automatic solvable_check_t solver_check_lookup(check_table_t entries, gf_t index);
+`ifdef SYNTHESIS
+    check_table_t level;
+    level = entries;
+    for (int unsigned bit_index = 0; bit_index < PLM_M; bit_index++) begin
+      for (int unsigned entry = 0; entry < (GF_SIZE >> (bit_index + 1)); entry++) begin
+        level[entry] = index[bit_index] ? level[2*entry+1] : level[2*entry];
+      end
+    end
+    return level[0];
+`else
+    return entries[index];
+`endif
+  endfunction
+
   // Stage 5, inverses and the shift of the quartic
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
@@ -130,8 +193,8 @@ module plm_bch_roots
       cubic_index5_q <= locator_i.cubic_index;
       cubic_scale5_q <= locator_i.cubic_scale;
       quad_root5_q <= locator_i.quad_root;
-      gn_inverse5_q <= INVERSE_TABLE[locator_i.gn];
-      gn_inverse_three_halves5_q <= INVERSE_THREE_HALVES_TABLE[locator_i.gn];
+      gn_inverse5_q <= gf_lookup(INVERSE_TABLE, locator_i.gn);
+      gn_inverse_three_halves5_q <= gf_lookup(INVERSE_THREE_HALVES_TABLE, locator_i.gn);
       hn_d4_q <= gf_mul(locator_i.hn, locator_i.d4);
       hn_over_s1_square_q <= gf_mul(locator_i.hn, gf_square(locator_i.s1_inverse));
       cube_index_q <= (locator_i.mode == PLM_BCH_THREE) ? locator_i.d3 : gf_mul(
@@ -175,9 +238,9 @@ module plm_bch_roots
       affine_constant6_q <= gf_mul(x_select, gf_square(gn_inverse5_q));
       x_over_gn_q <= gf_mul(x_select, gn_inverse5_q);
       table_index_q <= table_index_d;
-      cube_root_q <= CUBE_ROOT_TABLE[cube_index_q];
-      cube_root_inverse_root_q <= CUBE_ROOT_INVERSE_ROOT_TABLE[cube_index_q];
-      cube_valid_q <= CUBE_VALID_TABLE[cube_index_q];
+      cube_root_q <= gf_lookup(CUBE_ROOT_TABLE, cube_index_q);
+      cube_root_inverse_root_q <= gf_lookup(CUBE_ROOT_INVERSE_ROOT_TABLE, cube_index_q);
+      cube_valid_q <= flag_lookup(CUBE_VALID_TABLE, cube_index_q);
     end
   end
 
@@ -218,11 +281,11 @@ module plm_bch_roots
       offset7_q <= (mode6_q == PLM_BCH_FOUR) ? shift6_q : (mode6_q == PLM_BCH_THREE) ? s1_6_q : '0;
       scale7_q <= scale_d;
       affine_constant7_q <= affine_constant_d;
-      kernel_first_q <= CUBIC_FIRST_TABLE[table_index_q];
-      kernel_second_q <= CUBIC_SECOND_TABLE[table_index_q];
-      kernel_valid_q <= CUBIC_VALID_TABLE[table_index_q];
-      solver_q <= AFFINE_SOLVER_TABLE[table_index_q];
-      solver_check_q <= AFFINE_CHECK_TABLE[table_index_q];
+      kernel_first_q <= gf_lookup(CUBIC_FIRST_TABLE, table_index_q);
+      kernel_second_q <= gf_lookup(CUBIC_SECOND_TABLE, table_index_q);
+      kernel_valid_q <= flag_lookup(CUBIC_VALID_TABLE, table_index_q);
+      solver_q <= solver_lookup(AFFINE_SOLVER_TABLE, table_index_q);
+      solver_check_q <= solver_check_lookup(AFFINE_CHECK_TABLE, table_index_q);
     end
   end
 
@@ -297,7 +360,7 @@ module plm_bch_roots
       offset9_q <= offset8_q;
       scale9_q <= scale8_q;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        lane9_q[lane] <= reciprocal8_q ? INVERSE_TABLE[lane8_q[lane]] : lane8_q[lane];
+        lane9_q[lane] <= reciprocal8_q ? gf_lookup(INVERSE_TABLE, lane8_q[lane]) : lane8_q[lane];
       end
     end
   end
