@@ -19,10 +19,12 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD_ROOT = ROOT / os.environ.get("PLM_BUILD", "build")
 BUILD = BUILD_ROOT / "test"
 TIMES = BUILD / "times.json"
+# Compile the code that runs once (initial and settle) without optimization, because it is a
+# fifth of the top-level model and -O1 triples its compile time
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
-    "-CFLAGS", "-O1",
+    "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0",
 ]
 # Compile each generated file on its own, so that the compiler cache reuses every file a
 # planted fault leaves unchanged
@@ -31,9 +33,13 @@ OUTPUT_GROUPS = ["--output-groups", "0"]
 # Estimated seconds of one CPU for work that has no recorded time yet
 DEFAULT_COST = {"build": 300, "sv": 60, "svpy": 90, "py": 30, "cmd": 300}
 CMD_COST = {"mutants": 1800, "elab": 300, "lint": 120}
+# Entries that --no-checks leaves out
+STATIC_CHECKS = ("lint", "elab")
 
 
 PRINT_LOCK = threading.Lock()
+# CPU seconds of the commands that the current worker thread has run
+CPU = threading.local()
 
 
 def say(text):
@@ -103,20 +109,29 @@ def run(cmd, log, timeout, cwd=ROOT, env=None):
     with open(log, "w") as handle:
         process = subprocess.Popen(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, env=env or ENV,
                                    start_new_session=True)
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            for kill_signal in (signal.SIGTERM, signal.SIGKILL):
-                try:
-                    os.killpg(process.pid, kill_signal)
-                    process.wait(timeout=10)
-                    break
-                except ProcessLookupError:
-                    break
-                except subprocess.TimeoutExpired:
-                    continue
+        expired = threading.Event()
+        timer = threading.Timer(timeout, stop_group, (process.pid, expired))
+        timer.start()
+        # Wait with wait4, which also returns the CPU time of the command and every tool it waited for
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+        CPU.seconds = getattr(CPU, "seconds", 0.0) + usage.ru_utime + usage.ru_stime
+        if expired.is_set():
             handle.write(f"\nTIMEOUT after {timeout} s\n")
             return 124
+        return process.returncode
+
+
+def stop_group(pid, expired):
+    # End the command and its tools at the time limit
+    expired.set()
+    for kill_signal in (signal.SIGTERM, signal.SIGKILL):
+        try:
+            os.killpg(pid, kill_signal)
+        except ProcessLookupError:
+            return
+        time.sleep(10)
 
 
 def in_build(argument):
@@ -143,6 +158,7 @@ class Task:
         self.label = label
         self.cost = cost
         self.needs = []
+        self.after = []
         self.users = []
         self.rank = 0.0
         self.ok = None
@@ -252,8 +268,14 @@ def plan(tests, times, jobs):
         if kind == "py":
             for path in stimulus_paths(args):
                 generators.setdefault(source, []).append((path, task))
+    # Start the mutant runs after the testbench builds, so that their copies find the compiled
+    # files of the unchanged modules in the compiler cache
+    builds = [task for task in order if task.kind == "build"]
     for task in order:
-        for need in task.needs:
+        if task.kind == "cmd" and task.label not in STATIC_CHECKS:
+            task.after = builds
+    for task in order:
+        for need in task.needs + task.after:
             need.users.append(task)
 
     # Rank by the work that waits behind each task, longest first
@@ -279,13 +301,13 @@ def main():
     parser.add_argument("--jobs", type=int, default=usable_cores(),
                         help="tasks run side by side, by default the cores this process may use")
     parser.add_argument("--lists", default="dv/lists", help="folder of list files, relative to the repository")
-    parser.add_argument("--no-checks", action="store_true", help="leave out the cmd entries (lint, elab)")
+    parser.add_argument("--no-checks", action="store_true", help="leave out lint and elab")
     options = parser.parse_args()
     jobs = max(1, options.jobs)
 
     tests = read_lists(options.names, options.lists)
     if options.no_checks:
-        tests = [test for test in tests if test[0] != "cmd"]
+        tests = [test for test in tests if test[1] not in STATIC_CHECKS]
     known = known_failures()
     if not tests:
         print("no tests selected")
@@ -301,6 +323,7 @@ def main():
     waiting = list(tasks)
     state = {"free": jobs}
     passed = failed = expected = 0
+    cpu_total = [0.0, 0.0]
 
     def weight(task):
         # Let builds and the mutant runs use more than one core where there are several
@@ -313,6 +336,7 @@ def main():
     def execute(task, cores):
         nonlocal passed, failed, expected
         start = time.time()
+        CPU.seconds = 0.0
         failed_need = next((need for need in task.needs if not need.ok), None)
         if task.kind == "build":
             say(f"building {task.label}")
@@ -333,12 +357,14 @@ def main():
             else:
                 ok, detail = False, f"unknown test kind {task.kind}"
         seconds = time.time() - start
+        cpu = CPU.seconds
         with guard:
             task.ok, task.detail = ok, detail
+            cpu_total[task.kind == "build"] += cpu
             if ok:
-                times[task.key] = round(seconds * cores, 1)
+                times[task.key] = round(cpu, 1)
             if task.kind == "build":
-                say(f"  {'built' if ok else 'build FAILED for'} {task.label} in {seconds:.0f} s {detail}")
+                say(f"  {'built' if ok else 'build FAILED for'} {task.label} in {seconds:.0f} s, cpu {cpu:.0f} s {detail}")
             else:
                 if ok:
                     status = "PASS"
@@ -349,14 +375,14 @@ def main():
                 else:
                     status = "FAIL"
                     failed += 1
-                say(f"  {status} {task.label} {seconds:.0f} s {detail}")
+                say(f"  {status} {task.label} {seconds:.0f} s, cpu {cpu:.0f} s {detail}")
             state["free"] += cores
             guard.notify_all()
 
     threads = []
     with guard:
         while waiting:
-            ready = [task for task in waiting if all(need.ok is not None for need in task.needs)]
+            ready = [task for task in waiting if all(need.ok is not None for need in task.needs + task.after)]
             if not ready or state["free"] == 0:
                 guard.wait()
                 continue
@@ -374,6 +400,7 @@ def main():
         TIMES.write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
     except OSError:
         pass
+    print(f"cpu time {cpu_total[1]:.0f} s in builds, {cpu_total[0]:.0f} s in tests and checks")
     if expected:
         print(f"{expected} known failures listed in dv/lists/known_failures.txt")
     print(f"{passed} passed, {failed} failed")
