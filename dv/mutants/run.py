@@ -179,7 +179,7 @@ def apply_mutant(row, copy):
 def copy_environment():
     # Keep the copies' work below their own build folder and share the compiler cache
     env = dict(os.environ, PLM_BUILD="build")
-    env.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
+    env.setdefault("CCACHE_DIR", str(ROOT / os.environ.get("PLM_BUILD", "build") / "ccache"))
     return env
 
 
@@ -208,7 +208,7 @@ def run_copy(copy, jobs, timeout):
     output = log.read_text(errors="replace")
     results = {}
     for line in output.splitlines():
-        match = re.match(r"\s+(PASS|FAIL)\s+(\S+)\s+\d+ s\s*(.*)$", line)
+        match = re.match(r"\s+(PASS|FAIL)\s+(\S+)\s+\d+ s, cpu \d+ s\s*(.*)$", line)
         if match:
             results[match.group(2)] = (match.group(1), match.group(3))
     return timed_out, results, output
