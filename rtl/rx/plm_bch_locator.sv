@@ -78,24 +78,6 @@ module plm_bch_locator
 
   plm_bch_mode_e mode_d;
 
-  // Look tables up through a multiplexer tree on the index bits in synthesis
-  // Yosys turns a constant table indexed by a signal into a ROM, which the flow's memory check
-  // refuses. Simulation indexes the table directly, which runs many times faster.
-  function automatic gf_t gf_lookup(gf_table_t entries, gf_t index);
-`ifdef SYNTHESIS
-    gf_table_t level;
-    level = entries;
-    for (int unsigned bit_index = 0; bit_index < PLM_M; bit_index++) begin
-      for (int unsigned entry = 0; entry < (GF_SIZE >> (bit_index + 1)); entry++) begin
-        level[entry] = index[bit_index] ? level[2*entry+1] : level[2*entry];
-      end
-    end
-    return level[0];
-`else
-    return entries[index];
-`endif
-  endfunction
-
   // Stage 1, products of the syndromes
   always_ff @(posedge clk_i) begin
     if (enable_i) begin

@@ -26,13 +26,49 @@ package plm_bch_pkg;
   typedef logic [1:0][PLM_M-1:0] solvable_check_t;
 
   // Tables indexed by a field element
-  // They are packed so that synthesis builds each lookup as logic. An unpacked table becomes a
-  // read-only memory, which the flow's memory check refuses.
   typedef gf_t [GF_SIZE-1:0] gf_table_t;
   typedef logic [GF_SIZE-1:0] gf_flags_t;
   typedef logic [GF_SIZE-1:0][PLM_POS_W-1:0] position_table_t;
   typedef gf_matrix_t [GF_SIZE-1:0] matrix_table_t;
   typedef solvable_check_t [GF_SIZE-1:0] check_table_t;
+
+  // Look tables up through a multiplexer tree on the index bits in synthesis
+  // Yosys turns a constant table indexed by a signal into a read-only memory, packed or not,
+  // which the flow's memory check refuses. Simulation indexes the table directly, which runs
+  // many times faster.
+`ifdef SYNTHESIS
+  `define PLM_BCH_PICK \
+    for (int unsigned bit_index = 0; bit_index < PLM_M; bit_index++) begin \
+      for (int unsigned entry = 0; entry < (GF_SIZE >> (bit_index + 1)); entry++) begin \
+        entries[entry] = index[bit_index] ? entries[2*entry+1] : entries[2*entry]; \
+      end \
+    end \
+    return entries[0];
+`else
+  `define PLM_BCH_PICK return entries[index];
+`endif
+
+  function automatic gf_t gf_lookup(gf_table_t entries, gf_t index);
+    `PLM_BCH_PICK
+  endfunction
+
+  function automatic logic flag_lookup(gf_flags_t entries, gf_t index);
+    `PLM_BCH_PICK
+  endfunction
+
+  function automatic logic [PLM_POS_W-1:0] position_lookup(position_table_t entries, gf_t index);
+    `PLM_BCH_PICK
+  endfunction
+
+  function automatic gf_matrix_t solver_lookup(matrix_table_t entries, gf_t index);
+    `PLM_BCH_PICK
+  endfunction
+
+  function automatic solvable_check_t solver_check_lookup(check_table_t entries, gf_t index);
+    `PLM_BCH_PICK
+  endfunction
+
+  `undef PLM_BCH_PICK
 
   // Locator shapes
   typedef enum logic [2:0] {

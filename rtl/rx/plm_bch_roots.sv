@@ -112,69 +112,6 @@ module plm_bch_roots
   logic [LANE_W-1:0] degree_d;
   logic zero_lane;
 
-  // Look tables up through a multiplexer tree on the index bits in synthesis
-  // Yosys turns a constant table indexed by a signal into a ROM, which the flow's memory check
-  // refuses. Simulation indexes the table directly, which runs many times faster.
-  function automatic gf_t gf_lookup(gf_table_t entries, gf_t index);
-`ifdef SYNTHESIS
-    gf_table_t level;
-    level = entries;
-    for (int unsigned bit_index = 0; bit_index < PLM_M; bit_index++) begin
-      for (int unsigned entry = 0; entry < (GF_SIZE >> (bit_index + 1)); entry++) begin
-        level[entry] = index[bit_index] ? level[2*entry+1] : level[2*entry];
-      end
-    end
-    return level[0];
-`else
-    return entries[index];
-`endif
-  endfunction
-
-  function automatic logic flag_lookup(gf_flags_t entries, gf_t index);
-`ifdef SYNTHESIS
-    gf_flags_t level;
-    level = entries;
-    for (int unsigned bit_index = 0; bit_index < PLM_M; bit_index++) begin
-      for (int unsigned entry = 0; entry < (GF_SIZE >> (bit_index + 1)); entry++) begin
-        level[entry] = index[bit_index] ? level[2*entry+1] : level[2*entry];
-      end
-    end
-    return level[0];
-`else
-    return entries[index];
-`endif
-  endfunction
-
-  function automatic gf_matrix_t solver_lookup(matrix_table_t entries, gf_t index);
-`ifdef SYNTHESIS
-    matrix_table_t level;
-    level = entries;
-    for (int unsigned bit_index = 0; bit_index < PLM_M; bit_index++) begin
-      for (int unsigned entry = 0; entry < (GF_SIZE >> (bit_index + 1)); entry++) begin
-        level[entry] = index[bit_index] ? level[2*entry+1] : level[2*entry];
-      end
-    end
-    return level[0];
-`else
-    return entries[index];
-`endif
-  endfunction
-
-  function automatic solvable_check_t solver_check_lookup(check_table_t entries, gf_t index);
-`ifdef SYNTHESIS
-    check_table_t level;
-    level = entries;
-    for (int unsigned bit_index = 0; bit_index < PLM_M; bit_index++) begin
-      for (int unsigned entry = 0; entry < (GF_SIZE >> (bit_index + 1)); entry++) begin
-        level[entry] = index[bit_index] ? level[2*entry+1] : level[2*entry];
-      end
-    end
-    return level[0];
-`else
-    return entries[index];
-`endif
-  endfunction
-
   // Stage 5, inverses and the shift of the quartic
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
