@@ -350,6 +350,8 @@ module plm_syn_bank
   assign idle_o = queue_valid_q == '0 && !(stage_q.valid && !stage_q.arrival);
 
   // Queue and arrival invariants
+  // The checking logic is left out of synthesis, where the assertions expand to nothing.
+`ifndef SYNTHESIS
   logic [Pushes-1:0] push_hits_issue;
   logic [Pushes-1:0] push_merges_twice;
   logic [Pushes-1:0] push_repeats_key;
@@ -402,5 +404,6 @@ module plm_syn_bank
   `PLM_ASSERT(
       KeyInRange, clk_i, rst_ni,
       stage_q.valid |-> 32'(stage_q.key.row) < PLM_STORE_ROWS && 32'(stage_q.key.slot) < PLM_PAIR_SLOTS)
+`endif
 
 endmodule
