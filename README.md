@@ -57,7 +57,7 @@ calls the test command below.
 |---|---|
 | `make ci` | The test command: lint, elab and every test, ending with `N passed, N failed` |
 | `make lint` | Verilator `-Wall` and slang on the shipped build, waivers with reasons in `rtl/lint/verilator.vlt` |
-| `make elab` | Yosys reads the whole design flat and rejects latches, loops, undriven and multiply driven nets; `syn/check_undriven.py` finds variables that no process drives |
+| `make elab` | Yosys reads the whole design flat and rejects latches, combinational loops, used nets without a driver and multiply driven nets; `syn/check_undriven.py` finds variables that no process drives |
 | `make test` | Unit and top-level tests, the mutant runs included |
 | `make test-long` | 420-block residual-error runs in both codes with the stored-syndrome check, outside CI |
 | `make synth` | OpenROAD flow synthesis and timing of each unit at full size, outside CI (`UNIT=<name>` for one) |
@@ -100,9 +100,9 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | Skipped decoder groups | none | 0 in random errors at the target rates and in four dense cases with up to 30 crossing updates of one group in one store bank; 2 after five inverted rows (known issue) | `rx_decode_t4`, `rx_decode_dense_skip`, `rx_decode_dense_eight`, `rx_decode_dense_two_banks`, `rx_decode_dense_split`, `rx_decode_inverted_rows` |
 | Client words a frame, saturating client | 421 (t=3), 412 (t=4) | 421, 412 | `tx_t3_saturate`, `tx_t4_saturate` |
 | Steady 200 Gb/s client held off | never | never | `tx_steady_200g` |
-| Setup slack at the slow corner after synthesis, per unit, 450 MHz | no negative slack | +328 ps (plm_tx_framer) to +1,260 ps (plm_syndrome_engine), no wires; receive decode loop, window memory, deframer and control not measured | `make synth`, table in `syn/README.rst` |
-| Planted faults caught | 30, at most two waived | 28 of 30 killed, m011 and m030 survive and are waived | `make test` (`mutants`; m023 judged again alone after a checker fix) |
-| `.ci/run` time, clean clone | about 10 minutes on this machine, 45 minutes on two cores | 34 minutes on 8 cores, with two other testbench builds beside it for its first 15 minutes; `mutants` 30 minutes and `elab` 14 minutes of it | `bash .ci/run` |
+| Setup slack at the slow corner after synthesis, per unit, 450 MHz | no negative slack | +11 ps (plm_deframer) to +1,260 ps (plm_syndrome_engine) over ten units, no wires; window memory, router, store, decode loop, receive core and top not measured | `make synth`, table in `syn/README.rst` |
+| Planted faults caught | 30, at most two waived | 29 of 30 killed; m011 survives and is waived | `make test` (`mutants`) |
+| `.ci/run` time, clean clone | about 10 minutes on this machine, 45 minutes on two cores | 47 minutes on 8 cores with an empty compiler cache (`mutants` 31 minutes, `elab` 20 minutes until its read failed on a construct fixed since, `tb_top` build 11 minutes); 185 CPU-minutes of builds, tests and checks, so at least 93 minutes on two cores (estimated, not run) | `bash .ci/run`, CPU totals from `dv/run_tests.py` |
 
 ## Known issues
 
@@ -112,12 +112,14 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | Decoder groups are skipped when a group flips more than 8 half-rows | The window memory takes 8 flips a cycle, so a group whose corrections reach more than 8 half-rows freezes the loop for the extra steps. After five inverted rows in T4 this skips 2 groups. Widening to 16 flip lanes needs a deeper flip queue in the window memory |
 | A pass can end after the block boundary when the last groups leave a long store queue | The issue deadline budgets 8 queued updates a store bank, and a bank can hold 32. Only dense groups among the last ones issued can leave more than 8, and no test reaches the deadline that way |
 | The store queues cost about 43,000 more flops than before | The 32-entry merging pool a bank and the 8-slot router register are sized for 30 crossing updates of one group in one bank |
-| The receive decode loop, window memory, deframer, control and the whole top are not synthesized | No run finished; `syn/README.rst` says how `make pnr` will cut the block and that a reduced build is not yet available |
+| The window memory, router, store, decode loop, receive core and whole top have no synthesis figure | The flat window memory run spent 98 minutes in ABC on 1.78 million gates and was stopped when the machine ran out of memory; it needs a hierarchical run or its bank as its own top. The router's `PositionSyn` lookups are inferred as ROMs and fail the flow's memory check. The store, decode loop, receive core and top were not run (`syn/README.rst`) |
+| The deframer meets 450 MHz after synthesis by 11 ps | Its worst path runs from the window memory's read data through the CRC check of the overhead copies to `count_trusted_o`, 31 levels, with no wires yet |
+| The elab checks are shown at full size only for a loop | A loop planted across two deframer modules made `make elab` fail. Planted latch, undriven and multiply driven cases were shown to fail only on a small design, because the full-size runs ran out of memory on the loaded machine |
+| `make elab` takes 21 minutes and 11.7 GB | Measured alone on the final tree (1,317 CPU-seconds). Most of it is the reader and the process passes over the flat design, which grew with the decoder table trees and the wider store queues |
 | The transmit frame count never reaches its wrap in a test | The count starts at 0 after every reset and a switch target is at most 1,023 frames ahead. The receive side is tested through the wrap with generated lines (`rx_wrap_switch`, `rx_wrap_switch_zero`) |
 | Coverage and formal targets are not in CI | They follow now that every feature runs at the top level |
-| `.ci/run` within 45 minutes on two cores is not shown, and ten minutes on eight cores is missed | No full run was made under `taskset -c 0,1`. The mutant entry builds a testbench for each of the 30 mutants and takes 30 minutes on eight cores, and `make elab` still takes about 14 minutes, most of it in the Yosys passes over the flat receive path |
+| `.ci/run` misses both time targets | It needs 185 CPU-minutes, so two cores take at least 93 minutes, and 8 cores took 47. The Verilator models dominate: the generated C++ of `tb_top` is about 230 MB and that of the receive-core unit bench 168 MB, and every mutant rebuilds one testbench. Smaller models need RTL or testbench work, not script changes |
 | Mutant m011 is waived | It removes a check that the syndrome check stage repeats. The equivalence is argued in `dv/mutants/waivers.txt`, not proved with eqy |
-| Mutant m030 is waived | `rx_count_untrusted` and `rx_own_code` kill it when run by hand on a mutant copy, but it is still judged by its unit test, because a top-level build in a mutant copy exceeds the mutant runner's 900 s limit on a loaded machine |
 | Corrected-bit counters at the top level are compared with the model only at snapshots in quiet stretches | Increments that land in the cycle of a snapshot or clear cannot be aimed at from the ports |
 | Counter saturation and `CNT_SATURATED` are not reached at the top level | Traffic cannot reach 2^32 in a test; the register file's unit test covers them |
 | Set-versus-clear order of the receive interrupt sources is not tested at the top level | Their set edge is not fixed by the specification, so it cannot be aimed at |
