@@ -29,11 +29,6 @@ def expect(condition, text):
         print(f"  FAIL {text}", flush=True)
 
 
-def random_words(rng, count):
-    raw = rng.integers(0, 256, (count, frame.W // 8), dtype=np.uint8)
-    return [int.from_bytes(row.tobytes(), "little") for row in raw]
-
-
 def code_name(code):
     return f"T{3 + code}"
 
@@ -42,24 +37,12 @@ class Sent:
     """Frames encoded by the model's transmit side, with the client words of each."""
 
     def __init__(self, fields, rng, full=False):
-        encoder = frame.Encoder()
         self.fields = fields
         self.codes = [item.code for item in fields]
-        self.payloads = []
-        self.blocks = []
-        previous_words = 0
-        for item in fields:
-            slots = frame.SLOTS[item.code]
-            used = slots if full else int(rng.integers(slots // 2, slots + 1))
-            words = random_words(rng, used)
-            item.prev_words = previous_words
-            self.blocks.append(encoder.encode(item, words + [None] * (slots - used)))
-            self.payloads.append(words)
-            previous_words = used
+        self.blocks, self.payloads = rxgen.encode_frames(fields, rng, full)
 
     def stream(self, rng, offset):
-        head = rng.integers(0, 2, offset, dtype=np.uint8)
-        return np.concatenate([head] + [block.reshape(-1) for block in self.blocks])
+        return rxgen.blocks_stream(self.blocks, rng, offset)
 
 
 def plain_fields(count, code):

@@ -53,11 +53,10 @@ class Line:
         return self.offset + index * frame.N * frame.N
 
 
-def build_line(fields, rng, offset=0, ber=0.0, full=False):
-    """Encode the frames with random client words, after offset random bits, with random bit errors.
-
-    Each frame carries between half and all of its slots, unless full is set, and
-    prev_words is filled in from the frame before. The first frame sends 0.
+def encode_frames(fields, rng, full=False):
+    """Blocks and client words of the frames, each frame carrying between half and all of its
+    slots unless full is set. prev_words is filled in from the frame before, and the first
+    frame sends 0.
     """
     encoder = frame.Encoder()
     payloads = []
@@ -71,10 +70,21 @@ def build_line(fields, rng, offset=0, ber=0.0, full=False):
         blocks.append(encoder.encode(item, words + [None] * (slots - used)))
         payloads.append(words)
         previous_words = used
+    return blocks, payloads
+
+
+def blocks_stream(blocks, rng, offset):
+    """The blocks in line order after offset random bits."""
+    head = rng.integers(0, 2, offset, dtype=np.uint8)
+    return np.concatenate([head] + [block.reshape(-1) for block in blocks])
+
+
+def build_line(fields, rng, offset=0, ber=0.0, full=False):
+    """Encode the frames with random client words, after offset random bits, with random bit errors."""
+    blocks, payloads = encode_frames(fields, rng, full)
 
     # Prepend the offset bits and cut the tail to whole words
-    head = rng.integers(0, 2, offset, dtype=np.uint8)
-    stream = np.concatenate([head] + [block.reshape(-1) for block in blocks])
+    stream = blocks_stream(blocks, rng, offset)
     stream = stream[:stream.size // frame.W * frame.W]
     flipped = 0
     if ber > 0.0:
