@@ -41,3 +41,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Add the settings of one unit, such as the modules it keeps whole
+-include $(PLM_ROOT)/syn/units/$(UNIT).mk
