@@ -315,11 +315,13 @@ plan of the change alone, before its tests ran.
        boundary.
      - serious
      - Partly fixed. The issue deadline uses 20 cycles and budgets 8 queued
-       updates a bank (``L + 8 + 3``). A pass that reaches the issue deadline
-       with more than 8 updates queued in one bank can still end after the
-       boundary (known issue).
-     - ``decode_pipeline.m`` for the bound; no test reaches the deadline with
-       a long queue
+       updates a bank (``L + 8 + 3``). Split dense groups issued last leave up
+       to 30 updates in one bank and end the pass after the boundary even
+       with the last issue at cycle 380, because the hand-over steps of the
+       groups still in the decoders are not budgeted either (known issue).
+     - ``decode_pipeline.m`` for the bound; ``rx_decode_deadline_four``
+       passes, ``rx_decode_deadline_eight``, ``_two_banks``, ``_issue`` and
+       ``_t3`` fail on ``PassEmptyAtBoundary`` (listed known failures)
    * - W3
      - If the new head were picked from the entries valid before the cycle, an
        update appended in the cycle that the head leaves would never be served.

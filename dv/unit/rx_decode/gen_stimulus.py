@@ -123,24 +123,24 @@ def thin(bits, sent, keep, budget, seed):
     return min(len(errors), allowed)
 
 
-def plant_dense(received, sent, codes, block, groups, banks, split, budget):
-    """t errors in each codeword of the first groups of a pair, all crossing into the given banks.
+def plant_dense(received, sent, codes, block, groups, last, banks, split, budget):
+    """t errors a codeword in the first and last groups of a pair, all crossing into the given banks.
 
     The errors of a row take turns over the banks. With split, half of each codeword's errors
     move into its column of the older block, in rows of the same banks. Random errors in the
     rest of both blocks are thinned to keep each block within the budget.
     """
     t = gf.T_OF_CODE[codes[block]]
-    codewords = 8 * groups
+    codewords = list(range(8 * groups)) + list(range(N - 8 * last, N))
     in_row = t - t // 2 if split else t
     in_column = t - in_row
     lines = [list(range(bank, N, 32)) for bank in banks]
     newer = received[block]
     older = received[block - 1]
-    newer[:codewords] = sent[block][:codewords]
+    newer[codewords] = sent[block][codewords]
     if split:
-        older[:, :codewords] = sent[block - 1][:, :codewords]
-    for codeword in range(codewords):
+        older[:, codewords] = sent[block - 1][:, codewords]
+    for codeword in codewords:
         for error in range(in_row):
             choices = lines[error % len(lines)]
             newer[codeword, choices[(codeword * in_row + error) % len(choices)]] ^= 1
@@ -148,13 +148,13 @@ def plant_dense(received, sent, codes, block, groups, banks, split, budget):
             choices = lines[error % len(lines)]
             older[choices[(codeword * in_column + error) % len(choices)], codeword] ^= 1
     keep = np.zeros((N, N), dtype=bool)
-    keep[:codewords] = True
+    keep[codewords] = True
     background = thin(newer, sent[block], keep, budget, block)
     if split:
         keep = np.zeros((N, N), dtype=bool)
-        keep[:, :codewords] = True
+        keep[:, codewords] = True
         background += thin(older, sent[block - 1], keep, budget, block - 1)
-    return codewords * t, background
+    return len(codewords) * t, background
 
 
 def pack(syn):
@@ -175,6 +175,8 @@ def main():
     parser.add_argument("--require-no-skip", action="store_true")
     parser.add_argument("--dense-groups", type=int, default=0,
                         help="groups of the dense block with t errors a row in one store bank")
+    parser.add_argument("--dense-last", type=int, default=0,
+                        help="groups at the end of the dense block's pair planted the same way")
     parser.add_argument("--dense-block", type=int, default=20)
     parser.add_argument("--dense-bank", default="5", help="comma-separated store banks")
     parser.add_argument("--dense-split", action="store_true",
@@ -201,13 +203,16 @@ def main():
             bits, _ = channel.random_flips(bits, options.ber, options.seed * 100003 + index)
         received.append(bits.reshape(N, N).copy())
     no_pass = plant(received, codes, rng) if options.directed else set()
-    if options.dense_groups:
+    if 8 * (options.dense_groups + options.dense_last) > N:
+        parser.error("the first and last dense groups overlap")
+    if options.dense_groups or options.dense_last:
         budget = int(round(max(options.ber, 1e-9) * N * N))
         banks = [int(value) for value in options.dense_bank.split(",")]
         dense, background = plant_dense(received, [block.reshape(N, N) for block in sent], codes,
-                                        options.dense_block, options.dense_groups, banks,
-                                        options.dense_split, budget)
-        print(f"block {options.dense_block}: {dense} errors in {options.dense_groups} dense groups "
+                                        options.dense_block, options.dense_groups, options.dense_last,
+                                        banks, options.dense_split, budget)
+        tail = f" and the last {options.dense_last}" if options.dense_last else ""
+        print(f"block {options.dense_block}: {dense} errors in {options.dense_groups} dense groups{tail} "
               f"on bank {options.dense_bank}, {background} random errors, budget {budget}", flush=True)
     if options.invert_block >= 0:
         # Invert a run of row lengths, so that every column of the block holds that many errors

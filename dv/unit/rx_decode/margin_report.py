@@ -41,8 +41,11 @@ def read_trace(path):
     """Pass records of the decode loop testbench, whose end is the last busy cycle."""
     passes = []
     problems = []
+    ended = False
     for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
         fields = line.split()
+        if fields == ["END"]:
+            ended = True
         if not fields or fields[0] != "P":
             continue
         if len(fields) != 7:
@@ -51,6 +54,8 @@ def read_trace(path):
         _, _, last_busy, freeze, skipped, last_issue = (int(value) for value in fields[1:])
         if last_busy:
             passes.append((last_busy + 1, last_issue, freeze, skipped))
+    if not ended:
+        problems.append(f"{path}: trace ends before its END line")
     return passes, problems
 
 
@@ -126,6 +131,9 @@ def main():
         print(f"skipped groups: {skipped}")
         if skipped:
             failures.append(f"{skipped} groups skipped")
+        late = sum(1 for length in lengths if length >= PERIOD)
+        if late:
+            failures.append(f"{late} passes still busy at the next boundary")
 
     for text in failures:
         print(f"  FAIL {text}")

@@ -169,6 +169,32 @@ module plm_rx_decode_tb;
     end
   end
 
+  // Measure the store queues from the issue deadline on
+  localparam int unsigned IssueDeadline = 406;
+
+  int unsigned queue_fill[Banks];
+  int unsigned queue_at_deadline;
+  int unsigned queue_deadline_bank;
+  int unsigned queue_after_deadline;
+  int unsigned queue_last_cycle;
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_fill
+    assign queue_fill[bank] = $countones(dut.u_store.g_bank[bank].u_bank.queue_valid_q);
+  end
+
+  always @(posedge clk) begin
+    if (running && cycle_now >= IssueDeadline) begin
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        if (cycle_now == IssueDeadline && queue_fill[bank] > queue_at_deadline) begin
+          queue_at_deadline   = queue_fill[bank];
+          queue_deadline_bank = bank;
+        end
+        if (queue_fill[bank] > queue_after_deadline) queue_after_deadline = queue_fill[bank];
+        if (queue_fill[bank] != 0) queue_last_cycle = cycle_now;
+      end
+    end
+  end
+
   // Record flips, summaries and pass statistics as the unit reports them
   int unsigned busy_cycles;
   int unsigned busy_last;
@@ -279,6 +305,9 @@ module plm_rx_decode_tb;
     int unsigned freeze_total;
     int unsigned freeze_most;
     int unsigned skipped_total;
+    int unsigned queue_most;
+    int unsigned queue_most_period;
+    int unsigned queue_most_bank;
 
     if (!$value$plusargs("stimulus=%s", stimulus_path)) $fatal(1, "TEST FAILED: no +stimulus");
     if (!$value$plusargs("trace=%s", trace_path)) trace_path = "trace.txt";
@@ -337,7 +366,14 @@ module plm_rx_decode_tb;
     freeze_total = 0;
     freeze_most = 0;
     skipped_total = 0;
+    queue_most = 0;
+    queue_most_period = 0;
+    queue_most_bank = 0;
     for (int unsigned period = 0; period < periods; period++) begin
+      queue_at_deadline = 0;
+      queue_deadline_bank = 0;
+      queue_after_deadline = 0;
+      queue_last_cycle = 0;
       busy_cycles = 0;
       freeze_cycles = 0;
       skipped = 0;
@@ -366,6 +402,16 @@ module plm_rx_decode_tb;
       if (freeze_cycles > freeze_most) freeze_most = freeze_cycles;
       freeze_total += freeze_cycles;
       skipped_total += skipped;
+      if (queue_at_deadline > queue_most) begin
+        queue_most = queue_at_deadline;
+        queue_most_period = period;
+        queue_most_bank = queue_deadline_bank;
+      end
+      if (queue_at_deadline > PLM_ROUTER_SLOTS) begin
+        $display(
+            "period %0d: bank %0d holds %0d queued updates at the deadline, up to %0d later, until cycle %0d",
+            period, queue_deadline_bank, queue_at_deadline, queue_after_deadline, queue_last_cycle);
+      end
       if (period % 4 == 3 || period == periods - 1) begin
         $display("period %0d done: pass ended at cycle %0d, %0d freeze cycles, %0d skipped",
                  period, busy_last, freeze_cycles, skipped);
@@ -404,6 +450,8 @@ module plm_rx_decode_tb;
     $display(
         "frozen cycles by cause: %0d for a store bank, %0d for flip_ready, %0d for hand-over steps",
         freeze_by_bank, freeze_by_flip_ready, freeze_by_steps);
+    $display("most updates queued in a store bank at the issue deadline: %0d, period %0d, bank %0d",
+             queue_most, queue_most_period, queue_most_bank);
     $display("simulation done, trace in %s", trace_path);
     $display("TEST PASSED");
     $finish;

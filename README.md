@@ -108,9 +108,9 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 
 | Item | Reason |
 |---|---|
-| Tests listed in `dv/lists/known_failures.txt` fail | Groups with more than 8 half-rows of flips skip decoder groups (`rx_decode_inverted_rows`, `ctrl_rx_count_t4`) |
+| Tests listed in `dv/lists/known_failures.txt` fail | Groups with more than 8 half-rows of flips skip decoder groups (`rx_decode_inverted_rows`, `ctrl_rx_count_t4`), and dense groups issued last end a pass after the boundary (`rx_decode_deadline_eight`, `_two_banks`, `_issue`, `_t3`) |
 | Decoder groups are skipped when a group flips more than 8 half-rows | The window memory takes 8 flips a cycle, so a group whose corrections reach more than 8 half-rows freezes the loop for the extra steps. After five inverted rows in T4 this skips 2 groups. Widening to 16 flip lanes needs a deeper flip queue in the window memory |
-| A pass can end after the block boundary when the last groups leave a long store queue | The issue deadline budgets 8 queued updates a store bank, and a bank can hold 32. Only dense groups among the last ones issued can leave more than 8, and no test reaches the deadline that way |
+| A pass can end after the block boundary when its last groups are dense | The issue deadline budgets 8 queued updates a store bank, and neither it nor the final drain counts the hand-over steps of groups still in the decoders. Split dense groups issued last (up to 30 updates of one bank a group) leave a bank with up to 30 queued updates and end the pass after the boundary even when the last issue comes at cycle 380: `rx_decode_deadline_eight`, `_two_banks`, `_issue` and `_t3` fail on `PassEmptyAtBoundary`, `rx_decode_deadline_four` ends one cycle before the store is copied. No group is skipped and the next pass takes the queued updates into its reads, so the unit tests find no other difference, but a late pass is not counted in `RX_CNT_SKIPPED`. The top-level stored-syndrome checker restarts its pass count at the boundary and would merge a late pass into the next |
 | The store queues cost about 43,000 more flops than before | The 32-entry merging pool a bank and the 8-slot router register are sized for 30 crossing updates of one group in one bank |
 | The window memory, router, store, decode loop, receive core and whole top have no synthesis figure | The flat window memory run spent 98 minutes in ABC on 1.78 million gates and was stopped when the machine ran out of memory; it needs a hierarchical run or its bank as its own top. The router's `PositionSyn` lookups are inferred as ROMs and fail the flow's memory check. The store, decode loop, receive core and top were not run (`syn/README.rst`) |
 | The deframer meets 450 MHz after synthesis by 11 ps | Its worst path runs from the window memory's read data through the CRC check of the overhead copies to `count_trusted_o`, 31 levels, with no wires yet |
