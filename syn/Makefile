@@ -65,5 +65,11 @@ layout: check-flow
 	@echo "$(HEADER)"
 	@cat $(SUMMARY)/$(UNIT).place $(SUMMARY)/$(UNIT).cts
 
+# Simulate the synthesis netlist of one unit against its reference model
+.PHONY: netlist
+netlist: check-flow
+	@test -n "$(UNIT)" || { echo "netlist: name one UNIT"; exit 1; }
+	@python3 $(ROOT)/syn/netlist/run_netlist.py $(UNIT) --work $(WORK) --variant $(VARIANT) $(NETLIST_ARGS)
+
 clean:
 	rm -rf $(WORK)

@@ -61,6 +61,7 @@ calls the test command below.
 | `make test` | Unit and top-level tests, the mutant runs included |
 | `make test-long` | 420-block residual-error runs in both codes with the stored-syndrome check, outside CI |
 | `make synth` | OpenROAD flow synthesis and timing of each unit at full size, outside CI (`UNIT=<name>` for one) |
+| `make -C syn netlist UNIT=<name>` | Icarus simulation of a unit's synthesis netlist against the reference model (`plm_bch_dec`, `plm_tx_framer`), outside CI |
 | `make model` | Murphi models of the syndrome store protocol and of the code switch announcement, outside CI (needs the `rumur` package) |
 
 A single test runs with `python3 dv/run_tests.py <name>`. Its logs and trace
