@@ -38,6 +38,32 @@ module plm_syn_bank
   typedef logic [CountW-1:0] count_t;
   typedef logic [Pushes-1:0][CountW-1:0] counts_t;
 
+  // Sort the ones to the low end in a bitonic network, so that bit k is set when more than k are
+  function automatic logic [Pushes-1:0] sort_ones(logic [Pushes-1:0] bits);
+    logic [Pushes-1:0] sorted;
+    logic low;
+    logic high;
+    sorted = bits;
+    for (int unsigned size = 2; size <= Pushes; size = size * 2) begin
+      for (int unsigned stride = size / 2; stride > 0; stride = stride / 2) begin
+        for (int unsigned index = 0; index < Pushes; index++) begin
+          if ((index ^ stride) > index) begin
+            low  = sorted[index];
+            high = sorted[index^stride];
+            if ((index & size) == 0) begin
+              sorted[index] = low | high;
+              sorted[index^stride] = low & high;
+            end else begin
+              sorted[index] = low & high;
+              sorted[index^stride] = low | high;
+            end
+          end
+        end
+      end
+    end
+    return sorted;
+  endfunction
+
   // Count the ones up to each position in a scan of log depth
   function automatic counts_t count_through(logic [Pushes-1:0] bits);
     counts_t sums;
@@ -272,7 +298,9 @@ module plm_syn_bank
 
   assign open_through   = count_through(group_open);
   assign append_through = count_through(append);
-  assign push_ready_o   = append_through[Pushes-1] <= open_through[Groups-1];
+  // Compare the two counts as sorted ones, which is shallower than a sum and a compare
+  // The ready feeds the shared enable of the whole decode loop.
+  assign push_ready_o   = (sort_ones(append) & ~sort_ones(group_open)) == '0;
   assign push_accept    = push_ready_o;
 
   // Merge into queued entries and write the n-th appended push into the n-th open group
@@ -398,6 +426,8 @@ module plm_syn_bank
   `PLM_ASSERT(EveryAppendPlaced, clk_i, rst_ni,
               push_accept |-> allocated_count == fill_t'(append_through[Pushes-1]))
   `PLM_ASSERT(EntryTakesOnePush, clk_i, rst_ni, entry_takes_two == '0)
+  `PLM_ASSERT(ReadyMatchesCounts, clk_i, rst_ni,
+              push_ready_o == (append_through[Pushes-1] <= open_through[Groups-1]))
   `PLM_ASSERT(ClearNotWritten, clk_i, rst_ni,
               !(clear_i && stage_q.valid && stage_q.key.slot == clear_slot_i))
   `PLM_ASSERT_INIT(GroupsEven, Depth == Groups * GroupSize)
