@@ -186,7 +186,11 @@ module plm_deframer
   count_t overhead_count;
   logic overhead_differs;
   read_tag_t return_tag;
-  read_tag_t check_tag_q;
+  // The own-code result is written into the verdict in the cycle before finish
+  // reads it, so the overhead check has no room for a third stage.
+  localparam int unsigned CheckDelay = 2;
+  read_tag_t [CheckDelay-1:0] check_tag_q;
+  read_tag_t check_tag;
   logic [FinishDelay-1:0] finish_q;
   logic [FinishDelay-1:0] finish_entry_q;
   logic finish;
@@ -237,12 +241,12 @@ module plm_deframer
         verdict_q[period].code_differs <= 1'b0;
       end
 
-      if (overhead_valid && check_tag_q.check == CHECK_COUNT) begin
-        verdict_q[check_tag_q.entry].count_trusted <= overhead_trusted;
-        verdict_q[check_tag_q.entry].count <= overhead_count;
+      if (overhead_valid && check_tag.check == CHECK_COUNT) begin
+        verdict_q[check_tag.entry].count_trusted <= overhead_trusted;
+        verdict_q[check_tag.entry].count <= overhead_count;
       end
-      if (overhead_valid && check_tag_q.check == CHECK_OWN) begin
-        verdict_q[check_tag_q.entry].code_differs <= overhead_differs;
+      if (overhead_valid && check_tag.check == CHECK_OWN) begin
+        verdict_q[check_tag.entry].code_differs <= overhead_differs;
       end
 
       // Fix the flag and the word count
@@ -445,11 +449,13 @@ module plm_deframer
       .code_differs_o (overhead_differs)
   );
 
-  // The tag of the checked row trails the returned data by the checker stage
+  // The tag of the checked row trails the returned data by the checker stages
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) check_tag_q <= '0;
-    else check_tag_q <= return_tag;
+    else check_tag_q <= {check_tag_q[CheckDelay-2:0], return_tag};
   end
+
+  assign check_tag = check_tag_q[CheckDelay-1];
 
   // Decide which client word ends in the replayed word
   logic word_step_q;
@@ -582,7 +588,7 @@ module plm_deframer
   end
 
   logic unused_fields;
-  assign unused_fields = ^{check_tag_q.push, incoming, outgoing, returned_row[PLM_N-1:PLM_OH_BITS]};
+  assign unused_fields = ^{check_tag.push, incoming, outgoing, returned_row[PLM_N-1:PLM_OH_BITS]};
 
   // Hold a late word until the next line word reaches the output
   // Its last bit came in the line word after the one that stepped it, so it
@@ -656,7 +662,8 @@ module plm_deframer
               (count_read || own_read) && reading |-> read_rows == 2'd1)
   `PLM_ASSERT(ReadSettledSlot, clk_i, rst_ni, read_valid_o[0] |-> settled_i[read_slot_o[0]])
   `PLM_ASSERT(ReturnWithTag, clk_i, rst_ni, read_valid_i != '0 |-> tag_valid_q[ReturnDelay-1])
-  `PLM_ASSERT(CheckResultInOrder, clk_i, rst_ni, overhead_valid |-> check_tag_q.check != CHECK_NONE)
+  `PLM_ASSERT(CheckResultInOrder, clk_i, rst_ni, overhead_valid |-> check_tag.check != CHECK_NONE)
+  `PLM_ASSERT(CheckDoneBeforeFinish, clk_i, rst_ni, finish |-> !overhead_valid)
   `PLM_ASSERT(LateWordAlone, clk_i, rst_ni, !(late_release && early_valid))
   `PLM_ASSERT(LateWordReleased, clk_i, rst_ni,
               out_valid_q && out_late_q |-> !late_held_q || late_release)
