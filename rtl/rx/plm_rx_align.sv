@@ -24,6 +24,7 @@ module plm_rx_align
   localparam int unsigned Quarters = PLM_AW_BITS / QuarterBits;
   localparam int unsigned QuarterCountW = 3;
   localparam int unsigned QuarterCountMax = (1 << QuarterCountW) - 1;
+  localparam int unsigned QuarterOnesW = $clog2(QuarterBits + 1);
   localparam int unsigned CopyBits = PLM_FF_COPIES * PLM_FF_BITS;
   localparam int unsigned SegmentBits = PLM_RX_LANE_SPAN - 1 + CopyBits;
   localparam int unsigned WideW = PLM_RX_OFS_W + 2;
@@ -68,6 +69,18 @@ module plm_rx_align
         PLM_RX_LANE_SPAN;
   endfunction
 
+  // Count the ones of a quarter in a 5-bit sum
+  // $countones gives a 32-bit sum, which synthesis expands into 2,048 wide adder
+  // trees before it trims them and which ran it out of memory.
+  function automatic logic [QuarterOnesW-1:0] quarter_ones(logic [QuarterBits-1:0] bits);
+    logic [QuarterOnesW-1:0] ones;
+    ones = '0;
+    for (int bit_index = 0; bit_index < QuarterBits; bit_index++) begin
+      ones = ones + QuarterOnesW'(bits[bit_index]);
+    end
+    return ones;
+  endfunction
+
   // Count mismatches per quarter at every offset
   logic [2*PLM_W-1:0] window;
   quarter_counts_t [PLM_W-1:0] quarter_d;
@@ -79,12 +92,12 @@ module plm_rx_align
   always_comb begin
     for (int offset = 0; offset < PLM_W; offset++) begin
       for (int quarter = 0; quarter < Quarters; quarter++) begin
-        logic [QuarterBits-1:0] diff;
-        int unsigned ones;
+        logic [ QuarterBits-1:0] diff;
+        logic [QuarterOnesW-1:0] ones;
         diff = window[offset+quarter*QuarterBits+:QuarterBits] ^
             PLM_ALIGN_WORD[quarter*QuarterBits+:QuarterBits];
-        ones = $countones(diff);
-        quarter_d[offset][quarter] = (ones > QuarterCountMax) ?
+        ones = quarter_ones(diff);
+        quarter_d[offset][quarter] = (ones > QuarterOnesW'(QuarterCountMax)) ?
             QuarterCountW'(QuarterCountMax) : QuarterCountW'(ones);
       end
     end
