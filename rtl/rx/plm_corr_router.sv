@@ -4,6 +4,7 @@
 
 module plm_corr_router
   import plm_pkg::*;
+  import plm_gf_pkg::*;
   import plm_rx_decode_pkg::*;
 #(
     parameter int unsigned FLIP_LANES = 8
@@ -33,7 +34,6 @@ module plm_corr_router
   localparam int unsigned Slots = PLM_ROUTER_SLOTS;
   localparam int unsigned RankW = $clog2(Candidates);
   localparam int unsigned CodewordW = $clog2(PLM_N);
-  localparam plm_position_syn_t PositionSyn = build_position_syn();
   localparam logic [PLM_PAIR_SLOT_W:0] RingStep = 1;
   localparam logic [PLM_PAIR_SLOT_W:0] RingBack = (PLM_PAIR_SLOT_W + 1)'(PLM_PAIR_SLOTS - 1);
 
@@ -51,9 +51,28 @@ module plm_corr_router
     logic [PLM_HALF_BIT_W-1:0] bit_index;
   } candidate_t;
 
+  // Syndromes of the crossing positions of each lane, scaled by the group later
+  typedef plm_syn_t [PLM_NDEC-1:0] lane_syn_t;
+
+  function automatic lane_syn_t build_lane_syn(int unsigned first_degree);
+    for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
+      build_lane_syn[lane] = syn_of_degree(first_degree - lane);
+    end
+  endfunction
+
+  localparam lane_syn_t RowBase = build_lane_syn(PLM_CW_LEN - 1);
+  localparam lane_syn_t ColumnBase = build_lane_syn(PLM_N - 1);
+  localparam int unsigned T3Positions = 3;
+
   // Split each corrected position into its update, flip and write-back share
+  // A corrected codeword keeps only the S7 of a T3 pattern, because the decoder accepts a pattern
+  // only when its S1, S3 and S5, and S7 in T4, equal those read. So only the S7 powers of the at
+  // most three positions of a T3 pattern are formed here.
   candidate_t derived[Candidates];
   plm_syn_t derived_writeback[PLM_NDEC];
+  plm_syn_t group_factor;
+
+  assign group_factor = PLM_GROUP_SYN[dec_info_i.group];
 
   always_comb begin
     for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
@@ -61,9 +80,25 @@ module plm_corr_router
       plm_syn_t column_delta;
       plm_syn_t row_delta;
       codeword = CodewordW'(dec_info_i.group) * CodewordW'(PLM_NDEC) + CodewordW'(lane);
-      column_delta = PositionSyn[PLM_N+32'(codeword)];
-      row_delta = PositionSyn[codeword];
+      column_delta = syn_scale(group_factor, ColumnBase[lane]);
+      row_delta = syn_scale(group_factor, RowBase[lane]);
+
       derived_writeback[lane] = dec_issue_i[lane];
+      if (dec_result_i[lane].status == PLM_DEC_CORRECTED) begin
+        derived_writeback[lane].s1 = '0;
+        derived_writeback[lane].s3 = '0;
+        derived_writeback[lane].s5 = '0;
+        if (dec_info_i.code == PLM_CODE_T4) begin
+          derived_writeback[lane].s7 = '0;
+        end else begin
+          for (int unsigned index = 0; index < T3Positions; index++) begin
+            if (dec_result_i[lane].pos_valid[index]) begin
+              derived_writeback[lane].s7 = derived_writeback[lane].s7 ^
+                  position_seventh(dec_result_i[lane].pos[index]);
+            end
+          end
+        end
+      end
 
       for (int unsigned index = 0; index < PLM_T_MAX; index++) begin
         candidate_t candidate;
@@ -91,23 +126,48 @@ module plm_corr_router
         candidate.bit_index = column >= CodewordW'(PLM_HALF_BITS) ?
             PLM_HALF_BIT_W'(column - CodewordW'(PLM_HALF_BITS)) : PLM_HALF_BIT_W'(column);
         derived[lane*PLM_T_MAX+index] = candidate;
-
-        if (candidate.valid)
-          derived_writeback[lane] = derived_writeback[lane] ^ PositionSyn[position];
       end
     end
   end
 
-  function automatic logic same_entry(bank_t lhs_bank, plm_store_key_t lhs_key, bank_t rhs_bank,
-                                      plm_store_key_t rhs_key);
-    return lhs_bank == rhs_bank && lhs_key == rhs_key;
-  endfunction
+  // Check that a T3 pattern leaves the fourth position empty
+  logic [PLM_NDEC-1:0] t3_fourth;
 
-  function automatic logic same_halfrow(
-      plm_block_slot_t lhs_block, logic [PLM_HALFROW_W-1:0] lhs_halfrow, plm_block_slot_t rhs_block,
-      logic [PLM_HALFROW_W-1:0] rhs_halfrow);
-    return lhs_block == rhs_block && lhs_halfrow == rhs_halfrow;
-  endfunction
+  always_comb begin
+    for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
+      t3_fourth[lane] = dec_info_i.code == PLM_CODE_T3 &&
+          dec_result_i[lane].status == PLM_DEC_CORRECTED && dec_result_i[lane].pos_valid[PLM_T_MAX-1];
+    end
+  end
+
+  // Match candidates by their positions, ahead of the derived fields
+  // Two candidates of a group update one store entry exactly when they name one position, because
+  // the bank count divides 480 and the two parts cross into different pair slots. Column-part flips
+  // share a half-row when their positions match, because no group straddles the middle column, and
+  // row-part flips when they come from one lane and lie in one half. The flip key encodes this.
+  localparam logic [PLM_POS_W-1:0] UpperHalf = PLM_POS_W'(PLM_N + PLM_HALF_BITS);
+
+  typedef logic [PLM_POS_W-1:0] position_t;
+  typedef logic [PLM_POS_W:0] flip_key_t;
+
+  position_t candidate_position[Candidates];
+  flip_key_t flip_key[Candidates];
+
+  always_comb begin
+    for (int unsigned index = 0; index < Candidates; index++) begin
+      candidate_position[index] = dec_result_i[index/PLM_T_MAX].pos[index%PLM_T_MAX];
+      if (candidate_position[index] < PLM_POS_W'(PLM_N)) begin
+        flip_key[index] = {1'b1, candidate_position[index]};
+      end else begin
+        flip_key[index] = {
+          1'b0,
+          (PLM_POS_W - PLM_LANE_W - 1)'(0),
+          PLM_LANE_W'(index / PLM_T_MAX),
+          candidate_position[index] >= UpperHalf
+        };
+      end
+    end
+  end
 
   // Count ones in a balanced adder tree
   function automatic rank_t count_ones(logic [Candidates-1:0] bits);
@@ -133,31 +193,30 @@ module plm_corr_router
   rank_t update_rank[Candidates];
 
   always_comb begin
+    logic [Candidates-1:0] match;
     logic [Candidates-1:0] ahead;
     for (int unsigned index = 0; index < Candidates; index++) begin
-      update_leader[index] = derived[index].valid;
+      match = '0;
       for (int unsigned earlier = 0; earlier < index; earlier++) begin
-        if (derived[earlier].valid && same_entry(
-                derived[earlier].bank, derived[earlier].key, derived[index].bank, derived[index].key
-            ))
-          update_leader[index] = 1'b0;
+        match[earlier] = derived[earlier].valid &&
+            candidate_position[earlier] == candidate_position[index];
       end
+      update_leader[index] = derived[index].valid && match == '0;
     end
     for (int unsigned index = 0; index < Candidates; index++) begin
       ahead = '0;
       for (int unsigned earlier = 0; earlier < index; earlier++) begin
-        ahead[earlier] = update_leader[earlier] && derived[earlier].bank == derived[index].bank;
+        ahead[earlier] = update_leader[earlier] &&
+            candidate_position[earlier][PLM_BANK_W-1:0] == candidate_position[index][PLM_BANK_W-1:0];
       end
       leader_bank_rank[index] = count_ones(ahead);
     end
     for (int unsigned index = 0; index < Candidates; index++) begin
       update_rank[index] = '0;
       for (int unsigned earlier = 0; earlier <= index; earlier++) begin
-        if (update_leader[earlier] && same_entry(
-                derived[earlier].bank, derived[earlier].key, derived[index].bank, derived[index].key
-            )) begin
-          update_rank[index] = update_rank[index] | leader_bank_rank[earlier];
-        end
+        update_rank[index] = update_rank[index] | (leader_bank_rank[earlier] & {RankW{
+            update_leader[earlier] && candidate_position[earlier] == candidate_position[index]
+        }});
       end
     end
   end
@@ -168,18 +227,14 @@ module plm_corr_router
   rank_t flip_rank[Candidates];
 
   always_comb begin
+    logic [Candidates-1:0] match;
     logic [Candidates-1:0] ahead;
     for (int unsigned index = 0; index < Candidates; index++) begin
-      flip_leader[index] = derived[index].valid;
+      match = '0;
       for (int unsigned earlier = 0; earlier < index; earlier++) begin
-        if (derived[earlier].valid && same_halfrow(
-                derived[earlier].block,
-                derived[earlier].halfrow,
-                derived[index].block,
-                derived[index].halfrow
-            ))
-          flip_leader[index] = 1'b0;
+        match[earlier] = derived[earlier].valid && flip_key[earlier] == flip_key[index];
       end
+      flip_leader[index] = derived[index].valid && match == '0;
     end
     for (int unsigned index = 0; index < Candidates; index++) begin
       ahead = '0;
@@ -191,14 +246,9 @@ module plm_corr_router
     for (int unsigned index = 0; index < Candidates; index++) begin
       flip_rank[index] = '0;
       for (int unsigned earlier = 0; earlier <= index; earlier++) begin
-        if (flip_leader[earlier] && same_halfrow(
-                derived[earlier].block,
-                derived[earlier].halfrow,
-                derived[index].block,
-                derived[index].halfrow
-            )) begin
-          flip_rank[index] = flip_rank[index] | leader_rank[earlier];
-        end
+        flip_rank[index] = flip_rank[index] | (leader_rank[earlier] & {RankW{
+            flip_leader[earlier] && flip_key[earlier] == flip_key[index]
+        }});
       end
     end
   end
@@ -232,12 +282,10 @@ module plm_corr_router
     flip_reached   = '0;
     for (int unsigned step = 1; step < Steps; step++) begin
       for (int unsigned index = 0; index < Candidates; index++) begin
-        if (update_leader[index] && 32'(update_step(leader_bank_rank[index])) >= step) begin
-          update_reached[step] = 1'b1;
-        end
-        if (flip_leader[index] && 32'(flip_step(leader_rank[index])) >= step) begin
-          flip_reached[step] = 1'b1;
-        end
+        update_reached[step] = update_reached[step] ||
+            (update_leader[index] && 32'(update_step(leader_bank_rank[index])) >= step);
+        flip_reached[step] = flip_reached[step] ||
+            (flip_leader[index] && 32'(flip_step(leader_rank[index])) >= step);
       end
     end
     update_steps = '0;
@@ -306,26 +354,48 @@ module plm_corr_router
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       for (int unsigned slot = 0; slot < Slots; slot++) begin
-        register_d[bank][slot] = '0;
+        logic [Candidates-1:0] hit;
         for (int unsigned index = 0; index < Candidates; index++) begin
-          if (update_select[index] && stage_q[index].bank == bank_t'(bank) &&
-              stage_update_rank_q[index][SlotW-1:0] == SlotW'(slot)) begin
-            register_d[bank][slot].valid = 1'b1;
-            register_d[bank][slot].key   = register_d[bank][slot].key | stage_q[index].key;
-            register_d[bank][slot].value = register_d[bank][slot].value ^ stage_q[index].delta;
-          end
+          hit[index] = update_select[index] && stage_q[index].bank == bank_t'(bank) &&
+              stage_update_rank_q[index][SlotW-1:0] == SlotW'(slot);
+        end
+        register_d[bank][slot] = '0;
+        register_d[bank][slot].valid = hit != '0;
+        for (int unsigned index = 0; index < Candidates; index++) begin
+          register_d[bank][slot].key = register_d[bank][slot].key |
+              (stage_q[index].key & {$bits(plm_store_key_t) {hit[index]}});
+          register_d[bank][slot].value = register_d[bank][slot].value ^
+              (stage_q[index].delta & {$bits(plm_syn_t) {hit[index]}});
         end
       end
     end
+  end
+
+  // Decode the bit of each candidate once for every flip lane
+  logic [PLM_HALF_BITS-1:0] bit_onehot[Candidates];
+
+  always_comb begin
+    for (int unsigned index = 0; index < Candidates; index++) begin
+      for (int unsigned bit_index = 0; bit_index < PLM_HALF_BITS; bit_index++) begin
+        bit_onehot[index][bit_index] = stage_q[index].bit_index == PLM_HALF_BIT_W'(bit_index);
+      end
+    end
+  end
+
+  always_comb begin
     for (int unsigned lane = 0; lane < FLIP_LANES; lane++) begin
-      flip_d[lane] = '0;
+      logic [Candidates-1:0] hit;
       for (int unsigned index = 0; index < Candidates; index++) begin
-        if (flip_select[index] && stage_flip_rank_q[index][LaneW-1:0] == LaneW'(lane)) begin
-          flip_d[lane].valid = 1'b1;
-          flip_d[lane].block = flip_d[lane].block | stage_q[index].block;
-          flip_d[lane].halfrow = flip_d[lane].halfrow | stage_q[index].halfrow;
-          flip_d[lane].mask[stage_q[index].bit_index] = 1'b1;
-        end
+        hit[index] = flip_select[index] && stage_flip_rank_q[index][LaneW-1:0] == LaneW'(lane);
+      end
+      flip_d[lane] = '0;
+      flip_d[lane].valid = hit != '0;
+      for (int unsigned index = 0; index < Candidates; index++) begin
+        flip_d[lane].block = flip_d[lane].block |
+            (stage_q[index].block & {PLM_BLOCK_SLOT_W{hit[index]}});
+        flip_d[lane].halfrow = flip_d[lane].halfrow |
+            (stage_q[index].halfrow & {PLM_HALFROW_W{hit[index]}});
+        flip_d[lane].mask = flip_d[lane].mask | (bit_onehot[index] & {PLM_HALF_BITS{hit[index]}});
       end
     end
   end
@@ -394,13 +464,13 @@ module plm_corr_router
   assign register_empty_o = bank_busy == '0;
   assign flips_empty_o = flip_busy == '0;
 
-  // The decoder has already applied the code
-  logic unused_code;
-  assign unused_code = dec_info_i.code;
-
   `PLM_ASSERT(FlipLanesFromZero, clk_i, rst_ni, $onehot0(flip_busy + 1'b1))
   `PLM_ASSERT(HeldFlipsStay, clk_i, rst_ni, flip_busy != '0 && !flip_ready_i |=> $stable(flip_busy))
+  `PLM_ASSERT(T3FourthEmpty, clk_i, rst_ni, dec_valid_i |-> t3_fourth == '0)
   `PLM_ASSERT(StepInRange, clk_i, rst_ni, step_q <= last_step_q)
+  `PLM_ASSERT_INIT(BankOfEitherPart, PLM_N % PLM_STORE_BANKS == 0)
+  `PLM_ASSERT_INIT(GroupInOneHalf, PLM_HALF_BITS % PLM_NDEC == 0)
+  `PLM_ASSERT_INIT(PartsInOtherSlots, PLM_PAIR_SLOTS > 2)
   `PLM_ASSERT_INIT(RouterSlotsFit, Slots <= Candidates && FLIP_LANES <= Candidates)
   `PLM_ASSERT_INIT(FlipLanesPowerOfTwo, FLIP_LANES == (1 << LaneW))
 

@@ -78,24 +78,69 @@ package plm_rx_decode_pkg;
   endfunction
 
   // Syndromes of a single one at position p, which has degree 959 - p
-  typedef plm_syn_t [PLM_CW_LEN-1:0] plm_position_syn_t;
+  // Every power is a product of two small tables, or of a table and a constant, because one
+  // table over all 960 positions is inferred as a memory far above the flow's limit.
+  localparam int unsigned PLM_GF_ORDER = (1 << PLM_M) - 1;
+  localparam int unsigned PLM_POS_LOW_W = 5;
+  localparam int unsigned PLM_POS_HIGH_W = PLM_POS_W - PLM_POS_LOW_W;
+  localparam int unsigned PLM_GROUP_ENTRIES = 1 << PLM_GROUP_W;
 
-  function automatic plm_syn_t syn_step_up(plm_syn_t value);
-    syn_step_up = value;
-    syn_step_up.s1 = gf_times_alpha(syn_step_up.s1);
-    for (int unsigned step = 0; step < 3; step++) syn_step_up.s3 = gf_times_alpha(syn_step_up.s3);
-    for (int unsigned step = 0; step < 5; step++) syn_step_up.s5 = gf_times_alpha(syn_step_up.s5);
-    for (int unsigned step = 0; step < 7; step++) syn_step_up.s7 = gf_times_alpha(syn_step_up.s7);
+  typedef gf_t [(1 << PLM_POS_LOW_W)-1:0] plm_low_power_t;
+  typedef gf_t [(1 << PLM_POS_HIGH_W)-1:0] plm_high_power_t;
+  typedef plm_syn_t [PLM_GROUP_ENTRIES-1:0] plm_group_syn_t;
+
+  // Raise alpha to a signed exponent
+  function automatic gf_t alpha_pow_signed(int exponent);
+    int reduced;
+    reduced = exponent % int'(PLM_GF_ORDER);
+    if (reduced < 0) reduced = reduced + int'(PLM_GF_ORDER);
+    return gf_alpha_pow(unsigned'(reduced));
   endfunction
 
-  // Step from the last position upwards to stay within constant evaluation limits
-  function automatic plm_position_syn_t build_position_syn();
-    plm_syn_t weight;
-    weight = syn_of_degree(0);
-    for (int position = PLM_CW_LEN - 1; position >= 0; position--) begin
-      build_position_syn[position] = weight;
-      weight = syn_step_up(weight);
+  // Build alpha^(7 (959 - 32 h)) for the upper position bits h
+  function automatic plm_high_power_t build_seventh_high();
+    for (int high = 0; high < (1 << PLM_POS_HIGH_W); high++) begin
+      build_seventh_high[high] =
+          alpha_pow_signed(7 * (int'(PLM_CW_LEN) - 1 - high * (1 << PLM_POS_LOW_W)));
     end
+  endfunction
+
+  // Build alpha^(-7 l) for the lower position bits l
+  function automatic plm_low_power_t build_seventh_low();
+    for (int low = 0; low < (1 << PLM_POS_LOW_W); low++) begin
+      build_seventh_low[low] = alpha_pow_signed(-7 * low);
+    end
+  endfunction
+
+  localparam plm_high_power_t PLM_SEVENTH_HIGH = build_seventh_high();
+  localparam plm_low_power_t PLM_SEVENTH_LOW = build_seventh_low();
+
+  // Seventh power of the locator of a position
+  function automatic gf_t position_seventh(logic [PLM_POS_W-1:0] position);
+    return gf_mul(
+        PLM_SEVENTH_HIGH[position[PLM_POS_W-1:PLM_POS_LOW_W]],
+        PLM_SEVENTH_LOW[position[PLM_POS_LOW_W-1:0]]
+    );
+  endfunction
+
+  // Build the syndrome factors alpha^(-8 j g) of issue group g
+  function automatic plm_group_syn_t build_group_syn();
+    for (int group = 0; group < int'(PLM_GROUP_ENTRIES); group++) begin
+      build_group_syn[group].s1 = alpha_pow_signed(-8 * group);
+      build_group_syn[group].s3 = alpha_pow_signed(-24 * group);
+      build_group_syn[group].s5 = alpha_pow_signed(-40 * group);
+      build_group_syn[group].s7 = alpha_pow_signed(-56 * group);
+    end
+  endfunction
+
+  localparam plm_group_syn_t PLM_GROUP_SYN = build_group_syn();
+
+  // Scale the factors of a group by the syndromes of a fixed position
+  function automatic plm_syn_t syn_scale(plm_syn_t factor, plm_syn_t base);
+    syn_scale.s1 = gf_mul(factor.s1, base.s1);
+    syn_scale.s3 = gf_mul(factor.s3, base.s3);
+    syn_scale.s5 = gf_mul(factor.s5, base.s5);
+    syn_scale.s7 = gf_mul(factor.s7, base.s7);
   endfunction
 
   // Zero test under the code of a pair, T3 leaves S7 out
