@@ -61,7 +61,7 @@ package plm_gf_pkg;
     rem[0] = 1'b1;
     for (int unsigned step = 0; step < degree; step++) begin
       carry = rem[PLM_PAR_T4-1];
-      rem = {rem[PLM_PAR_T4-2:0], 1'b0};
+      rem   = {rem[PLM_PAR_T4-2:0], 1'b0};
       if (carry) rem = rem ^ PLM_GEN_T4[PLM_PAR_T4-1:0];
     end
     return rem;
@@ -75,7 +75,7 @@ package plm_gf_pkg;
     rem[0] = 1'b1;
     for (int unsigned step = 0; step < degree; step++) begin
       carry = rem[PLM_PAR_T3-1];
-      rem = {rem[PLM_PAR_T3-2:0], 1'b0};
+      rem   = {rem[PLM_PAR_T3-2:0], 1'b0};
       if (carry) rem = rem ^ PLM_GEN_T3[PLM_PAR_T3-1:0];
     end
     return rem;
@@ -84,7 +84,7 @@ package plm_gf_pkg;
   // Step a CRC-16 register by one message bit
   function automatic logic [15:0] crc16_step(logic [15:0] crc, logic data_bit);
     logic feedback;
-    feedback = crc[15] ^ data_bit;
+    feedback   = crc[15] ^ data_bit;
     crc16_step = {crc[14:0], 1'b0};
     if (feedback) crc16_step = crc16_step ^ PLM_CRC_POLY;
   endfunction
@@ -98,5 +98,25 @@ package plm_gf_pkg;
     end
     return crc;
   endfunction
+
+  // CRC-16 of the frame fields as one XOR mask per check bit
+  localparam int unsigned PLM_CRC_W = 16;
+
+  typedef logic [PLM_CRC_W-1:0][PLM_CRC_DATA_BITS-1:0] plm_crc_masks_t;
+
+  function automatic plm_crc_masks_t crc16_masks();
+    plm_crc_masks_t masks;
+    logic [PLM_CRC_W-1:0] column;
+    for (int unsigned field_bit = 0; field_bit < PLM_CRC_DATA_BITS; field_bit++) begin
+      column = crc16_of_fields(PLM_CRC_DATA_BITS'(1) << field_bit) ^ crc16_of_fields('0);
+      for (int unsigned check_bit = 0; check_bit < PLM_CRC_W; check_bit++) begin
+        masks[check_bit][field_bit] = column[check_bit];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam plm_crc_masks_t PLM_CRC_MASKS = crc16_masks();
+  localparam logic [PLM_CRC_W-1:0] PLM_CRC_OF_ZERO = crc16_of_fields('0);
 
 endpackage

@@ -18,25 +18,9 @@ module plm_dfr_overhead
 );
 
   localparam int unsigned Copies = PLM_FF_COPIES;
-  localparam int unsigned CrcW = $bits(PLM_CRC_POLY);
 
   typedef logic [PLM_SLOT_CNT_W-1:0] count_t;
 
-  // CRC-16 of the frame fields as one XOR mask per check bit
-  function automatic logic [CrcW-1:0][PLM_CRC_DATA_BITS-1:0] crc_masks();
-    logic [CrcW-1:0][PLM_CRC_DATA_BITS-1:0] masks;
-    logic [CrcW-1:0] column;
-    for (int unsigned field_bit = 0; field_bit < PLM_CRC_DATA_BITS; field_bit++) begin
-      column = crc16_of_fields(PLM_CRC_DATA_BITS'(1) << field_bit) ^ crc16_of_fields('0);
-      for (int unsigned check_bit = 0; check_bit < CrcW; check_bit++) begin
-        masks[check_bit][field_bit] = column[check_bit];
-      end
-    end
-    return masks;
-  endfunction
-
-  localparam logic [CrcW-1:0][PLM_CRC_DATA_BITS-1:0] CrcMasks = crc_masks();
-  localparam logic [CrcW-1:0] CrcOfZero = crc16_of_fields('0);
 
   // Check every copy and compare the copies in pairs
   plm_ff_t [Copies-1:0] copies;
@@ -49,12 +33,12 @@ module plm_dfr_overhead
   always_comb begin
     slots = (code_i == PLM_CODE_T4) ? count_t'(PLM_SLOTS_T4) : count_t'(PLM_SLOTS_T3);
     for (int copy = 0; copy < Copies; copy++) begin
-      logic [CrcW-1:0] remainder;
+      logic [PLM_CRC_W-1:0] remainder;
       copies[copy] = overhead_i[PLM_AW_BITS+copy*PLM_FF_BITS+:PLM_FF_BITS];
-      for (int check_bit = 0; check_bit < CrcW; check_bit++) begin
-        remainder[check_bit] = ^(copies[copy][PLM_CRC_DATA_BITS-1:0] & CrcMasks[check_bit]);
+      for (int check_bit = 0; check_bit < PLM_CRC_W; check_bit++) begin
+        remainder[check_bit] = ^(copies[copy][PLM_CRC_DATA_BITS-1:0] & PLM_CRC_MASKS[check_bit]);
       end
-      crc_ok[copy]  = (remainder ^ CrcOfZero) == copies[copy].crc;
+      crc_ok[copy]  = (remainder ^ PLM_CRC_OF_ZERO) == copies[copy].crc;
       fits[copy]    = copies[copy].prev_words <= slots;
       differs[copy] = copies[copy].code != code_i;
     end

@@ -53,23 +53,6 @@ module plm_tx_framer
   localparam logic [PLM_WORDS-1:0] SlotStartT3 = slot_start_mask(PLM_INFO_T3);
   localparam logic [PLM_WORDS-1:0] SlotStartT4 = slot_start_mask(PLM_INFO_T4);
 
-  // CRC-16 of the frame fields as one XOR mask per check bit
-  localparam int unsigned CrcW = $bits(PLM_CRC_POLY);
-
-  function automatic logic [CrcW-1:0][PLM_CRC_DATA_BITS-1:0] crc_masks();
-    logic [CrcW-1:0][PLM_CRC_DATA_BITS-1:0] masks;
-    logic [CrcW-1:0] column;
-    for (int unsigned field_bit = 0; field_bit < PLM_CRC_DATA_BITS; field_bit++) begin
-      column = crc16_of_fields(PLM_CRC_DATA_BITS'(1) << field_bit) ^ crc16_of_fields('0);
-      for (int unsigned check_bit = 0; check_bit < CrcW; check_bit++) begin
-        masks[check_bit][field_bit] = column[check_bit];
-      end
-    end
-    return masks;
-  endfunction
-
-  localparam logic [CrcW-1:0][PLM_CRC_DATA_BITS-1:0] CrcMasks = crc_masks();
-  localparam logic [CrcW-1:0] CrcOfZero = crc16_of_fields('0);
 
   // Count the frame phase
   logic [PhaseW-1:0] phase_q;
@@ -283,9 +266,9 @@ module plm_tx_framer
   always_comb begin
     frame_copy = frame_field_q;
     frame_copy.prev_words = prev_words_q;
-    for (int check_bit = 0; check_bit < CrcW; check_bit++) begin
+    for (int check_bit = 0; check_bit < PLM_CRC_W; check_bit++) begin
       frame_copy.crc[check_bit] =
-          CrcOfZero[check_bit] ^ (^(frame_copy[PLM_CRC_DATA_BITS-1:0] & CrcMasks[check_bit]));
+          PLM_CRC_OF_ZERO[check_bit] ^ (^(frame_copy[PLM_CRC_DATA_BITS-1:0] & PLM_CRC_MASKS[check_bit]));
     end
   end
 
