@@ -1,7 +1,7 @@
 # Palmira-FEC synthesis targets
 
 UNITS := plm_regfile plm_bch_dec plm_tx_framer plm_stair_encoder plm_rx_framer plm_syndrome_engine \
-         plm_sched plm_corr_router plm_syn_store plm_window_mem plm_deframer plm_rx_ctrl
+         plm_sched plm_corr_router plm_syn_bank plm_syn_store plm_wm_bank plm_window_mem plm_deframer plm_rx_ctrl
 UNIT ?=
 SELECTED := $(if $(UNIT),$(UNIT),$(UNITS))
 NUM_CORES ?= 4
