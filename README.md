@@ -101,7 +101,7 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | Skipped decoder groups | none | 0 in random errors at the target rates and in four dense cases with up to 30 crossing updates of one group in one store bank; 2 after five inverted rows (known issue) | `rx_decode_t4`, `rx_decode_dense_skip`, `rx_decode_dense_eight`, `rx_decode_dense_two_banks`, `rx_decode_dense_split`, `rx_decode_inverted_rows` |
 | Client words a frame, saturating client | 421 (t=3), 412 (t=4) | 421, 412 | `tx_t3_saturate`, `tx_t4_saturate` |
 | Steady 200 Gb/s client held off | never | never | `tx_steady_200g` |
-| Setup slack at the slow corner after synthesis, per unit, 450 MHz | no negative slack | +11 ps (plm_deframer) to +1,260 ps (plm_syndrome_engine) over ten units, no wires; window memory, router, store, decode loop, receive core and top not measured | `make synth`, table in `syn/README.rst` |
+| Setup slack at the slow corner after synthesis, per unit, 450 MHz | no negative slack | +147 ps (`plm_wm_bank`) to +1,260 ps (`plm_syndrome_engine`) over eleven units; `plm_syn_bank` fails by 219.7 ps on its input to output ready path; window memory +225.4 ps, store -429.9 ps on its departing-pair summary with the unbuffered reset left out; no wires; router, decode loop, receive core and top not measured | `make synth`, table in `syn/README.rst` |
 | Planted faults caught | 30, at most two waived | 29 of 30 killed; m011 survives and is waived | `make test` (`mutants`) |
 | `.ci/run` time, clean clone | about 10 minutes on this machine, 45 minutes on two cores | 47 minutes on 8 cores with an empty compiler cache (`mutants` 31 minutes, `elab` 20 minutes until its read failed on a construct fixed since, `tb_top` build 11 minutes); 185 CPU-minutes of builds, tests and checks, so at least 93 minutes on two cores (estimated, not run) | `bash .ci/run`, CPU totals from `dv/run_tests.py` |
 
@@ -110,11 +110,13 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | Item | Reason |
 |---|---|
 | Tests listed in `dv/lists/known_failures.txt` fail | Groups with more than 8 half-rows of flips skip decoder groups (`rx_decode_inverted_rows`, `ctrl_rx_count_t4`), and dense groups issued last end a pass after the boundary (`rx_decode_deadline_eight`, `_two_banks`, `_issue`, `_t3`) |
-| Decoder groups are skipped when a group flips more than 8 half-rows | The window memory takes 8 flips a cycle, so a group whose corrections reach more than 8 half-rows freezes the loop for the extra steps. After five inverted rows in T4 this skips 2 groups. Widening to 16 flip lanes needs a deeper flip queue in the window memory |
+| Decoder groups are skipped when a group flips more than 8 half-rows | The window memory takes 8 flips a cycle, so a group whose corrections reach more than 8 half-rows freezes the loop for the extra steps. After five inverted rows in T4 this skips 2 groups. Widening to 16 flip lanes needs flip queues of 32 entries, which would add about 131,000 flops and, by the figures of `plm_wm_flip_queue`, about 7.4 million cells to the window memory |
 | A pass can end after the block boundary when its last groups are dense | The issue deadline budgets 8 queued updates a store bank, and neither it nor the final drain counts the hand-over steps of groups still in the decoders. Split dense groups issued last (up to 30 updates of one bank a group) leave a bank with up to 30 queued updates and end the pass after the boundary even when the last issue comes at cycle 380: `rx_decode_deadline_eight`, `_two_banks`, `_issue` and `_t3` fail on `PassEmptyAtBoundary`, `rx_decode_deadline_four` ends one cycle before the store is copied. No group is skipped and the next pass takes the queued updates into its reads, so the unit tests find no other difference, but a late pass is not counted in `RX_CNT_SKIPPED`. The top-level stored-syndrome checker restarts its pass count at the boundary and would merge a late pass into the next |
 | The store queues cost about 43,000 more flops than before | The 32-entry merging pool a bank and the 8-slot router register are sized for 30 crossing updates of one group in one bank |
-| The window memory, router, store, decode loop, receive core and whole top have no synthesis figure | The flat window memory run spent 98 minutes in ABC on 1.78 million gates and was stopped when the machine ran out of memory; it needs a hierarchical run or its bank as its own top. The router's `PositionSyn` lookups are inferred as ROMs and fail the flow's memory check. The store, decode loop, receive core and top were not run (`syn/README.rst`) |
-| The deframer meets 450 MHz after synthesis by 11 ps | Its worst path runs from the window memory's read data through the CRC check of the overhead copies to `count_trusted_o`, 31 levels, with no wires yet |
+| The router, decode loop, receive core and whole top have no synthesis figure | The router passes the memory check, but ABC was still mapping its 936,725 generic gates when the run was stopped after 90 minutes (the second attempt, after the memory check failed the first). Most of them are the crossbar from 32 candidates into the 256 slots of the router register. Merging the candidates of one bank and slot before the crossbar (they share one position) should cut it about threefold. The decode loop, receive core and top contain the router |
+| The decode loop's shared enable is estimated to miss 450 MHz by about 300 ps | Timed once on the store netlist joined with the loop's glue and flop stubs for the router and decoders, outside `make synth`: the bank ready reaches the router at 1,192 ps and the enable needs 1,155 ps back to the bank head registers, 177 ps over the cycle before the router's own logic. Registering the issue into the store (one more cycle of read latency and a new deadline budget) or moving the bank head a cycle after an issue would cut the loop. Neither was made, because both change loop timing and need the decode tests again. `plm_syn_bank` on its own fails by 219.7 ps on `push_i` to `push_ready_o` after one attempt (sorted-ones compare, from -256.0 ps) |
+| The syndrome store's departing-pair summary misses 450 MHz by 429.9 ps | Timed outside `make synth` on the store netlist with the unbuffered reset left out: from `forming_pair_i` through the departing slot's sum, the slot select in each bank and the 15-bit count into `count_q`, 17 levels. Capturing each bank's masked row vector at the boundary and counting in the existing second stage would keep the summary's timing at the boundary plus 3. Not attempted |
+| The netlist test does not show that the RAM macros must hold their output between reads | The transmit framer's netlist also passed a short run with macro models that drive X while not reading, and no run reads and writes one macro address at the same edge, so the read-old-word rule is not exercised. Only `plm_bch_dec` and `plm_tx_framer` have a netlist test |
 | The elab checks are shown at full size only for a loop | A loop planted across two deframer modules made `make elab` fail. Planted latch, undriven and multiply driven cases were shown to fail only on a small design, because the full-size runs ran out of memory on the loaded machine |
 | `make elab` takes 21 minutes and 11.7 GB | Measured alone on the final tree (1,317 CPU-seconds). Most of it is the reader and the process passes over the flat design, which grew with the decoder table trees and the wider store queues |
 | The transmit frame count never reaches its wrap in a test | The count starts at 0 after every reset and a switch target is at most 1,023 frames ahead. The receive side is tested through the wrap with generated lines (`rx_wrap_switch`, `rx_wrap_switch_zero`) |
