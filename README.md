@@ -103,7 +103,7 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | Steady 200 Gb/s client held off | never | never | `tx_steady_200g` |
 | Setup slack at the slow corner after synthesis, per unit, 450 MHz | no negative slack | +147 ps (`plm_wm_bank`) to +1,260 ps (`plm_syndrome_engine`) over eleven units; `plm_syn_bank` fails by 219.7 ps on its input to output ready path; window memory +225.4 ps, store -429.9 ps on its departing-pair summary with the unbuffered reset left out; no wires; router, decode loop, receive core and top not measured | `make synth`, table in `syn/README.rst` |
 | Planted faults caught | 30, at most two waived | 29 of 30 killed; m011 survives and is waived | `make test` (`mutants`) |
-| `.ci/run` time, clean clone | about 10 minutes on this machine, 45 minutes on two cores | 47 minutes on 8 cores with an empty compiler cache (`mutants` 31 minutes, `elab` 20 minutes until its read failed on a construct fixed since, `tb_top` build 11 minutes); 185 CPU-minutes of builds, tests and checks, so at least 93 minutes on two cores (estimated, not run) | `bash .ci/run`, CPU totals from `dv/run_tests.py` |
+| `.ci/run` time, clean clone | about 10 minutes on this machine, 45 minutes on two cores | 41 minutes on 8 cores with an empty compiler cache (`mutants` 23 minutes, `elab` 23 minutes, `tb_top` build 11 minutes), 125 passed, 0 failed, 6 known failures; 185 CPU-minutes of builds, tests and checks, so at least 93 minutes on two cores (estimated, not run) | `bash .ci/run`, CPU totals from `dv/run_tests.py` |
 
 ## Known issues
 
@@ -121,7 +121,7 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | `make elab` takes 21 minutes and 11.7 GB | Measured alone on the final tree (1,317 CPU-seconds). Most of it is the reader and the process passes over the flat design, which grew with the decoder table trees and the wider store queues |
 | The transmit frame count never reaches its wrap in a test | The count starts at 0 after every reset and a switch target is at most 1,023 frames ahead. The receive side is tested through the wrap with generated lines (`rx_wrap_switch`, `rx_wrap_switch_zero`) |
 | Coverage and formal targets are not in CI | They follow now that every feature runs at the top level |
-| `.ci/run` misses both time targets | It needs 185 CPU-minutes, so two cores take at least 93 minutes, and 8 cores took 47. The Verilator models dominate: the generated C++ of `tb_top` is about 230 MB and that of the receive-core unit bench 168 MB, and every mutant rebuilds one testbench. Smaller models need RTL or testbench work, not script changes |
+| `.ci/run` misses both time targets | It needs 185 CPU-minutes, so two cores take at least 93 minutes, and 8 cores took 41. The Verilator models dominate: the generated C++ of `tb_top` is about 230 MB and that of the receive-core unit bench 168 MB, and every mutant rebuilds one testbench. Smaller models need RTL or testbench work, not script changes |
 | Mutant m011 is waived | It removes a check that the syndrome check stage repeats. The equivalence is argued in `dv/mutants/waivers.txt`, not proved with eqy |
 | Corrected-bit counters at the top level are compared with the model only at snapshots in quiet stretches | Increments that land in the cycle of a snapshot or clear cannot be aimed at from the ports |
 | Counter saturation and `CNT_SATURATED` are not reached at the top level | Traffic cannot reach 2^32 in a test; the register file's unit test covers them |
