@@ -21,7 +21,6 @@ module plm_dfr_overhead
 
   typedef logic [PLM_SLOT_CNT_W-1:0] count_t;
 
-
   // Check every copy and compare the copies in pairs
   plm_ff_t [Copies-1:0] copies;
   logic [Copies-1:0] crc_ok;
