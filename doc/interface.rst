@@ -479,20 +479,27 @@ Pass timing
 ~~~~~~~~~~~
 
 A pass issues eight consecutive codewords of one pair a cycle, 60 cycles a
-pair. The next pair starts once the decoders and the correction router hold
-nothing of the previous one. Crossing updates that still wait in a store bank
-are taken into the read of the codeword they belong to, so they never delay
-the next pair. The pass of period ``m`` starts at the receive block boundary,
-which is one cycle after the deframer has read the count of B(m-7) at aligned
-word 1 of B(m), so no flip of that pass can change the count before it is read.
-Issue stops at cycle 406 after the block boundary, which leaves
-the final drain time before a boundary that comes 449 cycles later. Cycles in
-which the decode loop is frozen, because a store bank or the window memory
-cannot take an update or a flip, count against that limit. Groups not issued
-by then are skipped and counted in ``RX_CNT_SKIPPED``, and a pass is never
-extended. The rules were checked in a reduced model (``make model``) before the
-RTL was written. ``model/README.rst`` states what that model covers and what it
-leaves out.
+pair. The store read and the decoders never wait. Each decoded group enters the
+input FIFO of the correction router, and a group is issued only while the
+router FIFO has an entry reserved for it. The router then hands the group's
+crossing updates to the store banks and its flips to the window memory banks,
+and holds only itself while a bank FIFO is near full. The first codeword of
+pair ``j+1`` is read only after every group of pair ``j`` has left the router.
+Crossing updates that still wait in a store bank are taken into the read of the
+codeword they belong to, so they never delay the next pair.
+
+The pass of period ``m`` starts at the receive block boundary, which is one
+cycle after the deframer has read the count of B(m-7) at aligned word 1 of
+B(m), so no flip of that pass can change the count before it is read. Its first
+read waits until every group of the previous pass has left the router and the
+departing and draining pairs have been summarized (see `Delivery`_). A pass
+whose first read waits for groups of the previous pass is a late pass and is
+counted in ``RX_CNT_LATE_PASSES``. Issue stops when the cycles left before a
+boundary that comes 449 cycles after this one no longer cover the drain of the
+groups already in flight. Groups not issued by then are skipped and counted in
+``RX_CNT_SKIPPED``. The rules were checked in a reduced model (``make model``)
+before the RTL was written. ``model/README.rst`` states what that model covers
+and what it leaves out.
 
 Delivery
 ~~~~~~~~
@@ -645,6 +652,11 @@ allow gets ``PSLVERR`` and changes nothing.
      - RO
      - 0x0
      - Snapshot of decoder groups skipped at the pass deadline
+   * - 0x048
+     - ``RX_CNT_LATE_PASSES``
+     - RO
+     - 0x0
+     - Snapshot of passes whose first read waited for groups of the previous pass
 
 ``TX_STATUS.frames_to_go`` is ``(T - frame count) mod 2^16`` while a switch is
 pending and 0 otherwise, so it can read 1024 between an accepted write and its
@@ -662,7 +674,7 @@ Counters
 ~~~~~~~~
 
 The live counters are 32 bits and saturate at 0xFFFFFFFF. A write of
-``snapshot`` copies all six into the readable registers in one cycle, so one
+``snapshot`` copies all seven into the readable registers in one cycle, so one
 read sequence is consistent. A write of ``clear`` sets all live counters to
 zero. Writing both takes the snapshot first. A counter that saturates sets
 ``IRQ_STATUS.CNT_SATURATED``.

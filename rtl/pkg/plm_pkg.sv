@@ -19,7 +19,7 @@ package plm_pkg;
   localparam int unsigned PLM_NDEC = 8;
   localparam int unsigned PLM_WIN_PAIRS = 5;
   localparam int unsigned PLM_BLOCK_SLOTS = 8;
-  localparam int unsigned PLM_PAIR_SLOTS = 7;
+  localparam int unsigned PLM_PAIR_SLOTS = 8;
   localparam int unsigned PLM_GROUP_CYCLES = PLM_N / PLM_NDEC;
 
   // Codes
@@ -172,6 +172,7 @@ package plm_pkg;
   localparam logic [PLM_APB_AW-1:0] PLM_REG_CNT_BAD_BLOCKS = 12'h03C;
   localparam logic [PLM_APB_AW-1:0] PLM_REG_CNT_SLIPS = 12'h040;
   localparam logic [PLM_APB_AW-1:0] PLM_REG_CNT_SKIPPED = 12'h044;
+  localparam logic [PLM_APB_AW-1:0] PLM_REG_CNT_LATE_PASSES = 12'h048;
 
   localparam logic [31:0] PLM_ID_VALUE = 32'h504C_4D46;
 
@@ -189,6 +190,7 @@ package plm_pkg;
   localparam int unsigned PLM_IRQ_COUNT = 8;
 
   localparam int unsigned PLM_RX_PASSES_RESET = PLM_WIN_PAIRS;
+  localparam int unsigned PLM_PASSES_W = 3;
 
   // Receive counters
   typedef enum int unsigned {
@@ -197,9 +199,10 @@ package plm_pkg;
     PLM_CNT_FAILED_CW = 2,
     PLM_CNT_BAD_BLOCKS = 3,
     PLM_CNT_SLIPS = 4,
-    PLM_CNT_SKIPPED = 5
+    PLM_CNT_SKIPPED = 5,
+    PLM_CNT_LATE_PASSES = 6
   } plm_cnt_e;
-  localparam int unsigned PLM_CNT_COUNT = 6;
+  localparam int unsigned PLM_CNT_COUNT = 7;
   localparam int unsigned PLM_CNT_INC_W = 8;
 
   // Transmit register write forwarded by the register file

@@ -15,10 +15,6 @@ package plm_rx_decode_pkg;
   localparam int unsigned PLM_PAIR_SLOT_W = $clog2(PLM_PAIR_SLOTS);
   localparam int unsigned PLM_BLOCK_SLOT_W = $clog2(PLM_BLOCK_SLOTS);
 
-  // Update queue per bank and router register entries per bank
-  localparam int unsigned PLM_QUEUE_DEPTH = 32;
-  localparam int unsigned PLM_ROUTER_SLOTS = 8;
-
   // Issue groups, eight consecutive codewords each
   localparam int unsigned PLM_GROUP_W = $clog2(PLM_GROUP_CYCLES);
   localparam int unsigned PLM_GROUP_BANKS = PLM_STORE_BANKS / PLM_NDEC;
@@ -27,10 +23,32 @@ package plm_rx_decode_pkg;
   // Correction candidates of one group, one per decoder position
   localparam int unsigned PLM_CANDIDATES = PLM_NDEC * PLM_T_MAX;
 
-  // Window memory flip format
+  // Window memory flip format, one byte of one half-row
   localparam int unsigned PLM_HALF_BITS = PLM_N / 2;
   localparam int unsigned PLM_HALFROW_W = $clog2(2 * PLM_N);
   localparam int unsigned PLM_HALF_BIT_W = $clog2(PLM_HALF_BITS);
+  localparam int unsigned PLM_FLIP_MASK_W = 8;
+  localparam int unsigned PLM_FLIP_BYTES = PLM_HALF_BITS / PLM_FLIP_MASK_W;
+  localparam int unsigned PLM_FLIP_BYTE_W = $clog2(PLM_FLIP_BYTES);
+  localparam int unsigned PLM_FLIP_BANKS = 32;
+
+  // Router writes a bank FIFO takes in one cycle
+  localparam int unsigned PLM_ROUTE_K = 4;
+
+  // Cycles of router writes that can still reach a bank FIFO after its room flag was sampled
+  localparam int unsigned PLM_ROUTE_INFLIGHT = 4;
+
+  // Free entries a bank FIFO keeps for the writes in flight, and the FIFO depths
+  localparam int unsigned PLM_ROOM_MARK = PLM_ROUTE_K * PLM_ROUTE_INFLIGHT;
+  localparam int unsigned PLM_UPD_FIFO_DEPTH = 32;
+  localparam int unsigned PLM_FLIP_FIFO_DEPTH = 32;
+
+  // Router input FIFO, one entry per issue credit
+  localparam int unsigned PLM_ROUTER_FIFO_DEPTH = 24;
+  localparam int unsigned PLM_ROUTER_FIFO_W = $clog2(PLM_ROUTER_FIFO_DEPTH + 1);
+
+  // Cycles from issue_i to the group's syndromes on the store outputs
+  localparam int unsigned PLM_STORE_READ_LATENCY = 2;
 
   typedef logic [PLM_PAIR_SLOT_W-1:0] plm_pair_slot_t;
   typedef logic [PLM_BLOCK_SLOT_W-1:0] plm_block_slot_t;
@@ -43,7 +61,7 @@ package plm_rx_decode_pkg;
     plm_store_row_t row;
   } plm_store_key_t;
 
-  // Syndrome delta or plain value addressed to one bank
+  // Syndrome delta addressed to one entry of one bank, applied by XOR
   typedef struct packed {
     logic           valid;
     plm_store_key_t key;
@@ -59,13 +77,35 @@ package plm_rx_decode_pkg;
     plm_block_slot_t newer_block;
   } plm_group_info_t;
 
-  // Data flip lane towards the window memory
+  // Decoded group from the decoders into the router input FIFO
+  // merged is set for a lane whose issue read took in a queued or in-pipeline update.
   typedef struct packed {
-    logic                     valid;
-    plm_block_slot_t          block;
-    logic [PLM_HALFROW_W-1:0] halfrow;
-    logic [PLM_HALF_BITS-1:0] mask;
-  } plm_flip_t;
+    plm_group_info_t                  info;
+    logic [PLM_NDEC-1:0]              merged;
+    plm_syn_t [PLM_NDEC-1:0]          issue;
+    plm_dec_result_t [PLM_NDEC-1:0]   result;
+  } plm_dec_group_t;
+
+  // Write-back of a decoded group, lane l goes to bank 8 (group mod 4) + l
+  // A plain lane writes value; any other valid lane adds value into the stored entry.
+  typedef struct packed {
+    logic                    valid;
+    plm_pair_slot_t          slot;
+    plm_group_t              group;
+    logic [PLM_NDEC-1:0]     lane_valid;
+    logic [PLM_NDEC-1:0]     plain;
+    plm_syn_t [PLM_NDEC-1:0] value;
+  } plm_writeback_t;
+
+  // Flip of up to eight bits of one byte of one half-row of a block slot
+  // Bit b of mask inverts bit 8 byte_index + b of the half-row.
+  typedef struct packed {
+    logic                        valid;
+    plm_block_slot_t             block;
+    logic [PLM_HALFROW_W-1:0]    halfrow;
+    logic [PLM_FLIP_BYTE_W-1:0]  byte_index;
+    logic [PLM_FLIP_MASK_W-1:0]  mask;
+  } plm_flip_entry_t;
 
   // Step around the pair ring by up to a full turn
   function automatic plm_pair_slot_t pair_slot_add(plm_pair_slot_t slot,
