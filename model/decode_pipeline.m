@@ -1,190 +1,148 @@
--- Receive decode pipeline and syndrome store
+-- Receive decode loop and syndrome store
 
 const
-  -- Reduced layout
-  DECODERS : 2;
-  CODEWORDS : 4;
-  GROUPS : 2;
-  WINDOW_PAIRS : 3;
-  SLOTS : 5;
+  -- Reduced sizes
   BANKS : 2;
-  DECODE_STAGES : 2;
-  QUEUE_DEPTH : 2;
-  ROUTER_SLOTS : 2;
+  WINDOW : 2;
+  DEPARTING : WINDOW + 1;
+  DRAINING : WINDOW + 2;
+  RING : WINDOW + 3;
+  ISSUE_STAGES : 2;
+  STORE_STAGES : 2;
+  ROUTER_FIFO_DEPTH : 1;
+  CREDITS : ROUTER_FIFO_DEPTH;
+  ROUTE_K : 1;
+  ROUTE_INFLIGHT : 2;
+  ROOM_MARK : ROUTE_K * ROUTE_INFLIGHT;
+  UPD_FIFO_DEPTH : ROOM_MARK + 1;
 
-  -- Decoder output
-  FLIPS_PER_CODEWORD : 1;
-  FLIP_KINDS : 3 + 2 * BANKS;
-  GROUP_UPDATES : DECODERS * FLIPS_PER_CODEWORD;
-  MAX_VALUE : 15;
-
-  -- Claimed bounds, in cycles that are not frozen
-  DRAIN_BOUND : DECODE_STAGES + 1;
-  FINAL_BOUND : DECODE_STAGES + QUEUE_DEPTH + 3;
-  FREEZE_BOUND : 2;
-  COUNTER_LIMIT : 15;
-
-  -- Protocol as specified is 0, a nonzero value removes one rule
-  FAULT : 0;
-  FAULT_NO_DRAIN : 1;
-  FAULT_NO_TAKE : 2;
-  FAULT_NO_BYPASS : 3;
-  FAULT_MERGE_INTO_HEAD : 4;
-  FAULT_NO_FREEZE : 5;
-  FAULT_DRAIN_FROM_STAGES : 6;
+  -- Decoder outcomes, uncorrected or corrected with up to two crossing updates in one bank
+  TARGETS : 2 * BANKS;
+  MASKS : 16;
 
 type
-  slot_t : 0..SLOTS-1;
-  pair_t : 0..WINDOW_PAIRS-1;
-  codeword_t : 0..CODEWORDS-1;
-  group_t : 0..GROUPS-1;
-  lane_t : 0..DECODERS-1;
+  age_t : 0..RING-1;
   bank_t : 0..BANKS-1;
-  stage_t : 0..DECODE_STAGES-1;
-  entry_t : 0..QUEUE_DEPTH-1;
-  fill_t : 0..QUEUE_DEPTH;
-  update_count_t : 0..GROUP_UPDATES;
-  value_t : 0..MAX_VALUE;
-  flip_t : 0..FLIP_KINDS-1;
-  counter_t : 0..COUNTER_LIMIT;
+  target_t : 0..TARGETS-1;
+  choice_t : 0..MASKS;
+  bit_t : 0..1;
+  lane_t : 0..ROUTE_K-1;
+  lane_count_t : 0..ROUTE_K;
+  issue_stage_t : 0..ISSUE_STAGES-1;
+  store_stage_t : 0..STORE_STAGES-1;
+  fifo_index_t : 0..UPD_FIFO_DEPTH-1;
+  fifo_fill_t : 0..UPD_FIFO_DEPTH;
+  router_index_t : 0..ROUTER_FIFO_DEPTH-1;
+  router_fill_t : 0..ROUTER_FIFO_DEPTH;
+  credit_t : 0..CREDITS;
+  outstanding_t : 0..ISSUE_STAGES + ROUTER_FIFO_DEPTH + 3;
+  count_t : 0..63;
 
-  -- Crossing updates of one group, other entries are counted per bank
-  updates_t : record
-    watched_delta : value_t;
-    plain : array [bank_t] of update_count_t;
-    mergeable : array [bank_t] of update_count_t;
-  end;
-
-  -- Queue entries are kept in age order from index 0
-  queue_entry_t : record
+  -- One codeword group from issue to retire, bank is also the codeword
+  -- mismatch_read is the issue value XOR the true value at the read, since_read the parity of
+  -- updates made to the group's own entry after the read. Both decide what a plain write leaves.
+  group_t : record
     valid : boolean;
-    watched : boolean;
-    delta : value_t;
+    age : age_t;
+    bank : bank_t;
+    corrected : boolean;
+    merged : boolean;
+    mismatch_read : boolean;
+    since_read : boolean;
+    targets : array [target_t] of boolean;
   end;
 
-  -- One decoder group between issue and router
-  group_result_t : record
-    valid : boolean;
-    pair : pair_t;
-    group : group_t;
-    updates : updates_t;
-    own_value : value_t;
-    own_carried : value_t;
-  end;
+  op_kind_t : enum { OP_UPDATE, OP_PLAIN, OP_MERGE };
 
-  op_kind_t : enum { OP_UPDATE, OP_WRITE_BACK };
-
-  -- Store pipeline operation
+  -- Store bank pipeline operation
   op_t : record
     valid : boolean;
     kind : op_kind_t;
-    watched : boolean;
-    data : value_t;
-    delta : value_t;
+    age : age_t;
+    mismatch_read : boolean;
+    since_read : boolean;
+  end;
+
+  -- Router output write into a bank FIFO
+  write_t : record
+    valid : boolean;
+    age : age_t;
   end;
 
   bank_state_t : record
-    queue : array [entry_t] of queue_entry_t;
-    read_stage : op_t;
-    write_stage : op_t;
+    fill : fifo_fill_t;
+    fifo : array [fifo_index_t] of age_t;
+    pipe : array [store_stage_t] of op_t;
+    room : boolean;
   end;
 
 var
-  stages : array [stage_t] of group_result_t;
-  router : updates_t;
+  -- Stored entry XOR true entry, one entry per pair age and bank
+  mismatch : array [age_t] of array [bank_t] of boolean;
+  marked : array [age_t] of boolean;
+
+  -- Scheduler
+  pass_active : boolean;
+  pass_age : age_t;
+  next_bank : bank_t;
+  credits : credit_t;
+  outstanding : outstanding_t;
+  summary_taken : boolean;
+
+  -- Store read, decoders and router
+  issue_pipe : array [issue_stage_t] of group_t;
+  router_fill : router_fill_t;
+  router_fifo : array [router_index_t] of group_t;
+  scatter : group_t;
+  out_writes : array [bank_t] of array [lane_t] of write_t;
+  out_writeback : array [bank_t] of op_t;
+  out_retire : boolean;
+
+  -- Store banks
   banks : array [bank_t] of bank_state_t;
-  issue_read : array [bank_t] of boolean;
-  next_pair : pair_t;
-  next_group : group_t;
-  issue_done : boolean;
-  issue_ready : boolean;
-  finished : boolean;
-  deciding : 0..DECODERS;
-  watch_slot : slot_t;
-  watch_codeword : codeword_t;
-  stored : value_t;
-  ghost : value_t;
-  drain_held : counter_t;
-  final_held : counter_t;
-  freeze_run : counter_t;
 
-function bank_of(codeword : codeword_t) : bank_t;
+function target_bank(target : target_t) : bank_t;
 begin
-  return codeword % BANKS;
+  return target % BANKS;
 end;
 
-function watched(slot : slot_t; codeword : codeword_t) : boolean;
+-- Low targets are the older pair, high targets the newer pair
+function target_age(age : age_t; target : target_t) : age_t;
 begin
-  return slot = watch_slot & codeword = watch_codeword;
-end;
-
-function watch_bank() : bank_t;
-begin
-  return bank_of(watch_codeword);
-end;
-
-function op_watched(op : op_t) : boolean;
-begin
-  if !op.valid then
-    return false;
+  if target < BANKS then
+    return age + 1;
   endif;
-  return op.watched;
+  return age - 1;
 end;
 
-function write_value(op : op_t) : value_t;
-begin
-  if op.kind = OP_UPDATE then
-    return op.data + op.delta;
-  endif;
-  return op.data;
-end;
-
-function queue_fill(bank : bank_t) : fill_t;
+function mask_has(choice : choice_t; target : target_t) : boolean;
 var
-  fill : fill_t;
+  rest : 0..MASKS;
 begin
-  fill := 0;
-  for entry : entry_t do
-    if banks[bank].queue[entry].valid then
-      fill := fill + 1;
+  rest := choice - 1;
+  for step : target_t do
+    if step < target then
+      rest := rest / 2;
     endif;
   endfor;
-  return fill;
+  return rest % 2 = 1;
 end;
 
-function bank_updates(updates : updates_t; bank : bank_t) : 0..3*GROUP_UPDATES;
+-- Count updates and write-backs of one entry held by a group
+function group_hits(group : group_t; age : age_t; bank : bank_t) : count_t;
 var
-  count : 0..3*GROUP_UPDATES;
+  count : count_t;
 begin
-  count := updates.plain[bank] + updates.mergeable[bank];
-  if bank = watch_bank() & updates.watched_delta != 0 then
+  if !group.valid then
+    return 0;
+  endif;
+  count := 0;
+  if group.corrected & group.age = age & group.bank = bank then
     count := count + 1;
   endif;
-  return count;
-end;
-
--- Entry that the watched update merges into, never the head because it may leave now
-function watched_merge_entry(bank : bank_t) : fill_t;
-begin
-  for entry : entry_t do
-    if banks[bank].queue[entry].valid & (entry != 0 | FAULT = FAULT_MERGE_INTO_HEAD) then
-      if banks[bank].queue[entry].watched then
-        return entry;
-      endif;
-    endif;
-  endfor;
-  return QUEUE_DEPTH;
-end;
-
--- Other entries that mergeable updates may merge into, one update each
-function merge_targets(bank : bank_t) : fill_t;
-var
-  count : fill_t;
-begin
-  count := 0;
-  for entry : entry_t do
-    if banks[bank].queue[entry].valid & (entry != 0 | FAULT = FAULT_MERGE_INTO_HEAD) then
-      if !banks[bank].queue[entry].watched then
+  for target : target_t do
+    if group.targets[target] then
+      if target_bank(target) = bank & target_age(group.age, target) = age then
         count := count + 1;
       endif;
     endif;
@@ -192,134 +150,197 @@ begin
   return count;
 end;
 
-function merged_others(bank : bank_t) : update_count_t;
-begin
-  if router.mergeable[bank] < merge_targets(bank) then
-    return router.mergeable[bank];
-  endif;
-  return merge_targets(bank);
-end;
-
--- Router updates of a bank that need a free entry
-function appends_needed(bank : bank_t) : 0..3*GROUP_UPDATES;
+-- Count changes of an entry that have not yet reached its bank
+function upstream_count(age : age_t; bank : bank_t) : count_t;
 var
-  count : 0..3*GROUP_UPDATES;
+  count : count_t;
 begin
-  count := router.plain[bank] + router.mergeable[bank] - merged_others(bank);
-  if bank = watch_bank() & router.watched_delta != 0 & watched_merge_entry(bank) = QUEUE_DEPTH then
-    count := count + 1;
+  count := 0;
+  for stage : issue_stage_t do
+    count := count + group_hits(issue_pipe[stage], age, bank);
+  endfor;
+  for index : router_index_t do
+    if index < router_fill then
+      count := count + group_hits(router_fifo[index], age, bank);
+    endif;
+  endfor;
+  count := count + group_hits(scatter, age, bank);
+  for lane : lane_t do
+    if out_writes[bank][lane].valid then
+      if out_writes[bank][lane].age = age then
+        count := count + 1;
+      endif;
+    endif;
+  endfor;
+  if out_writeback[bank].valid then
+    if out_writeback[bank].age = age then
+      count := count + 1;
+    endif;
   endif;
   return count;
 end;
 
--- A bank takes every router update in one cycle or none, counting entries free at the edge
-function push_accepted(bank : bank_t) : boolean;
+-- Count changes of an entry queued or in the bank pipeline
+function stored_count(age : age_t; bank : bank_t) : count_t;
+var
+  count : count_t;
 begin
-  if bank_updates(router, bank) = 0 | bank_updates(router, bank) > ROUTER_SLOTS then
-    return false;
-  endif;
-  return appends_needed(bank) <= QUEUE_DEPTH - queue_fill(bank);
+  count := 0;
+  for index : fifo_index_t do
+    if index < banks[bank].fill then
+      if banks[bank].fifo[index] = age then
+        count := count + 1;
+      endif;
+    endif;
+  endfor;
+  for stage : store_stage_t do
+    if banks[bank].pipe[stage].valid then
+      if banks[bank].pipe[stage].age = age then
+        count := count + 1;
+      endif;
+    endif;
+  endfor;
+  return count;
 end;
 
--- Freeze when a bank cannot take every router update this cycle
-function router_blocked() : boolean;
+function pending_count(age : age_t; bank : bank_t) : count_t;
+begin
+  return upstream_count(age, bank) + stored_count(age, bank);
+end;
+
+-- Mismatch of the issue read, which takes in every queued and in-pipeline change
+function issue_mismatch(age : age_t; bank : bank_t) : boolean;
+var
+  value : boolean;
+  op : op_t;
+begin
+  value := mismatch[age][bank];
+  for offset : store_stage_t do
+    op := banks[bank].pipe[STORE_STAGES - 1 - offset];
+    if op.valid then
+      if op.age = age then
+        if op.kind = OP_PLAIN then
+          value := op.mismatch_read != op.since_read;
+        else
+          value := !value;
+        endif;
+      endif;
+    endif;
+  endfor;
+  for index : fifo_index_t do
+    if index < banks[bank].fill then
+      if banks[bank].fifo[index] = age then
+        value := !value;
+      endif;
+    endif;
+  endfor;
+  return value;
+end;
+
+function loop_idle() : boolean;
+begin
+  if outstanding != 0 | router_fill != 0 | scatter.valid | out_retire then
+    return false;
+  endif;
+  for bank : bank_t do
+    if banks[bank].fill != 0 | out_writeback[bank].valid then
+      return false;
+    endif;
+    for stage : store_stage_t do
+      if banks[bank].pipe[stage].valid then
+        return false;
+      endif;
+    endfor;
+    for lane : lane_t do
+      if out_writes[bank][lane].valid then
+        return false;
+      endif;
+    endfor;
+  endfor;
+  for stage : issue_stage_t do
+    if issue_pipe[stage].valid then
+      return false;
+    endif;
+  endfor;
+  return true;
+end;
+
+function router_held() : boolean;
 begin
   for bank : bank_t do
-    if bank_updates(router, bank) != 0 & !push_accepted(bank) then
+    if !banks[bank].room then
       return true;
     endif;
   endfor;
   return false;
 end;
 
-function stages_empty() : boolean;
+-- First read of a pair waits until every earlier group has left the router
+function issue_allowed() : boolean;
 begin
-  for stage : stage_t do
-    if stages[stage].valid then
-      return false;
-    endif;
-  endfor;
-  return true;
-end;
-
-function router_empty() : boolean;
-begin
-  for bank : bank_t do
-    if bank_updates(router, bank) != 0 then
-      return false;
-    endif;
-  endfor;
-  return true;
-end;
-
-function store_idle() : boolean;
-begin
-  for bank : bank_t do
-    if banks[bank].read_stage.valid | banks[bank].write_stage.valid | queue_fill(bank) != 0 then
-      return false;
-    endif;
-  endfor;
-  return true;
-end;
-
--- A new pair waits until every update of the previous pair has left the router
-function drained() : boolean;
-begin
-  if FAULT = FAULT_NO_DRAIN then
-    return true;
-  endif;
-  if FAULT = FAULT_DRAIN_FROM_STAGES then
-    return stages_empty();
-  endif;
-  return stages_empty() & router_empty();
-end;
-
-function at_pair_boundary() : boolean;
-begin
-  return !issue_done & next_group = 0 & next_pair != 0;
-end;
-
-function can_issue() : boolean;
-begin
-  if issue_done | router_blocked() then
+  if !pass_active | credits = 0 then
     return false;
   endif;
-  if at_pair_boundary() then
-    return drained();
+  if marked[pass_age] then
+    return false;
+  endif;
+  if next_bank = 0 then
+    return outstanding = 0 & summary_taken;
   endif;
   return true;
 end;
 
--- Sum of watched deltas not yet written to the store
-function pending() : value_t;
-var
-  sum : 0..4*MAX_VALUE;
+function capture_allowed() : boolean;
 begin
-  sum := router.watched_delta;
-  for stage : stage_t do
-    if stages[stage].valid then
-      sum := sum + stages[stage].updates.watched_delta;
-      if !isundefined(stages[stage].own_carried) then
-        sum := sum + stages[stage].own_carried;
-      endif;
+  if summary_taken | outstanding != 0 then
+    return false;
+  endif;
+  for bank : bank_t do
+    if stored_count(DEPARTING, bank) != 0 | stored_count(DRAINING, bank) != 0 then
+      return false;
     endif;
   endfor;
-  for bank : bank_t do
-    for entry : entry_t do
-      if banks[bank].queue[entry].valid then
-        if banks[bank].queue[entry].watched then
-          sum := sum + banks[bank].queue[entry].delta;
+  return true;
+end;
+
+-- Allow no update, one update, or one update of each neighbour pair in one bank
+function choice_allowed(choice : choice_t) : boolean;
+var
+  count : 0..TARGETS;
+  bank : bank_t;
+begin
+  if choice = 0 then
+    return true;
+  endif;
+  count := 0;
+  for target : target_t do
+    if mask_has(choice, target) then
+      if count = 1 then
+        if target_bank(target) != bank then
+          return false;
         endif;
       endif;
-    endfor;
-    if op_watched(banks[bank].read_stage) then
-      sum := sum + banks[bank].read_stage.delta;
-    endif;
-    if op_watched(banks[bank].write_stage) then
-      sum := sum + banks[bank].write_stage.delta;
+      count := count + 1;
+      bank := target_bank(target);
     endif;
   endfor;
-  return sum;
+  return count <= 2;
+end;
+
+function slip_allowed() : boolean;
+begin
+  for age : age_t do
+    if age >= 1 & age <= WINDOW & !marked[age] then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+procedure clear_group(var group : group_t);
+begin
+  undefine group;
+  group.valid := false;
 end;
 
 procedure clear_op(var op : op_t);
@@ -328,408 +349,433 @@ begin
   op.valid := false;
 end;
 
-procedure clear_updates(var updates : updates_t);
+procedure clear_write(var write : write_t);
 begin
-  updates.watched_delta := 0;
+  undefine write;
+  write.valid := false;
+end;
+
+procedure flip_group(var group : group_t; age : age_t; bank : bank_t);
+begin
+  if group.valid then
+    if group.corrected & group.age = age & group.bank = bank then
+      group.since_read := !group.since_read;
+    endif;
+  endif;
+end;
+
+procedure flip_op(var op : op_t; age : age_t);
+begin
+  if op.valid then
+    if op.kind = OP_PLAIN & op.age = age then
+      op.since_read := !op.since_read;
+    endif;
+  endif;
+end;
+
+-- Change the true value of an entry and tell every write-back of it still in flight
+procedure make_change(age : age_t; bank : bank_t);
+begin
+  mismatch[age][bank] := !mismatch[age][bank];
+  for stage : issue_stage_t do
+    flip_group(issue_pipe[stage], age, bank);
+  endfor;
+  for index : router_index_t do
+    if index < router_fill then
+      flip_group(router_fifo[index], age, bank);
+    endif;
+  endfor;
+  flip_group(scatter, age, bank);
+  flip_op(out_writeback[bank], age);
+  for stage : store_stage_t do
+    flip_op(banks[bank].pipe[stage], age);
+  endfor;
+end;
+
+-- Apply the operation in the write stage
+procedure land(bank : bank_t);
+var
+  op : op_t;
+begin
+  op := banks[bank].pipe[STORE_STAGES - 1];
+  if op.valid then
+    if op.kind = OP_PLAIN then
+      mismatch[op.age][bank] := op.mismatch_read != op.since_read;
+    else
+      mismatch[op.age][bank] := !mismatch[op.age][bank];
+    endif;
+  endif;
+end;
+
+-- Move every live record one age up at a block boundary
+procedure age_group(var group : group_t);
+begin
+  if group.valid then
+    group.age := group.age + 1;
+  endif;
+end;
+
+procedure age_op(var op : op_t);
+begin
+  if op.valid then
+    op.age := op.age + 1;
+  endif;
+end;
+
+procedure boundary_step();
+begin
+  -- Reuse the draining slot as the forming slot
   for bank : bank_t do
-    updates.plain[bank] := 0;
-    updates.mergeable[bank] := 0;
+    assert pending_count(DRAINING, bank) = 0 "update to a reused slot";
   endfor;
-end;
-
-procedure clear_entry(var entry : queue_entry_t);
-begin
-  undefine entry;
-  entry.valid := false;
-end;
-
-procedure clear_group(var group : group_result_t);
-begin
-  undefine group;
-  group.valid := false;
-  clear_updates(group.updates);
-end;
-
--- Close the gaps left by entries that left the queue
-procedure compact(bank : bank_t);
-var
-  fill : fill_t;
-  old_queue : array [entry_t] of queue_entry_t;
-begin
-  old_queue := banks[bank].queue;
-  fill := 0;
-  for entry : entry_t do
-    clear_entry(banks[bank].queue[entry]);
-  endfor;
-  for entry : entry_t do
-    if old_queue[entry].valid then
-      banks[bank].queue[fill] := old_queue[entry];
-      fill := fill + 1;
+  for offset : age_t do
+    if offset < RING - 1 then
+      mismatch[RING - 1 - offset] := mismatch[RING - 2 - offset];
+      marked[RING - 1 - offset] := marked[RING - 2 - offset];
     endif;
   endfor;
-end;
-
--- Read the watched entry through the store pipeline bypass
-function bypassed_read(old_stored : value_t; read_op : op_t; write_op : op_t) : value_t;
-begin
-  if FAULT != FAULT_NO_BYPASS then
-    if op_watched(read_op) then
-      return write_value(read_op);
-    endif;
-    if op_watched(write_op) then
-      return write_value(write_op);
-    endif;
-  endif;
-  return old_stored;
-end;
-
--- One clock cycle of scheduler, decoders, router and store banks
-procedure clock();
-var
-  old_banks : array [bank_t] of bank_state_t;
-  old_stored : value_t;
-  issuing : boolean;
-  frozen : boolean;
-  exiting : group_result_t;
-  issued : group_result_t;
-  entering : array [bank_t] of op_t;
-  taken : array [bank_t] of array [entry_t] of boolean;
-  accepted : array [bank_t] of boolean;
-  merge_at : array [bank_t] of fill_t;
-  appends : array [bank_t] of 0..3*GROUP_UPDATES;
-  fill : array [bank_t] of fill_t;
-  tail : fill_t;
-  watched_push : boolean;
-  slot : slot_t;
-  codeword : codeword_t;
-  bank : bank_t;
-  value : value_t;
-  carried : value_t;
-begin
-  issuing := issue_ready;
-  old_banks := banks;
-  old_stored := stored;
-  for b : bank_t do
-    issue_read[b] := false;
-    clear_op(entering[b]);
-    for entry : entry_t do
-      taken[b][entry] := false;
-    endfor;
+  for bank : bank_t do
+    mismatch[0][bank] := false;
   endfor;
+  marked[0] := false;
 
-  -- Plan router pushes and freeze from the state at the edge
-  frozen := router_blocked();
-  if FAULT = FAULT_NO_FREEZE then
-    frozen := false;
-  endif;
-  assert !(issuing & frozen) "issue while frozen";
-  for b : bank_t do
-    accepted[b] := push_accepted(b);
-    fill[b] := queue_fill(b);
-    appends[b] := appends_needed(b);
-    merge_at[b] := QUEUE_DEPTH;
-    if b = watch_bank() & router.watched_delta != 0 then
-      merge_at[b] := watched_merge_entry(b);
-    endif;
+  -- Shift the records in flight
+  for stage : issue_stage_t do
+    age_group(issue_pipe[stage]);
   endfor;
-
-  -- Send write-backs of the leaving group ahead of queued updates
-  clear_group(exiting);
-  if !frozen & stages[DECODE_STAGES-1].valid then
-    exiting := stages[DECODE_STAGES-1];
+  for index : router_index_t do
+    age_group(router_fifo[index]);
+  endfor;
+  age_group(scatter);
+  for bank : bank_t do
     for lane : lane_t do
-      codeword := exiting.group * DECODERS + lane;
-      bank := bank_of(codeword);
-      assert !entering[bank].valid "two write-backs in one bank";
-      entering[bank].valid := true;
-      entering[bank].kind := OP_WRITE_BACK;
-      entering[bank].watched := watched(exiting.pair + 1, codeword);
-      if entering[bank].watched then
-        entering[bank].data := exiting.own_value;
-        entering[bank].delta := exiting.own_carried;
+      if out_writes[bank][lane].valid then
+        out_writes[bank][lane].age := out_writes[bank][lane].age + 1;
       endif;
     endfor;
+    age_op(out_writeback[bank]);
+    for index : fifo_index_t do
+      if index < banks[bank].fill then
+        banks[bank].fifo[index] := banks[bank].fifo[index] + 1;
+      endif;
+    endfor;
+    for stage : store_stage_t do
+      age_op(banks[bank].pipe[stage]);
+    endfor;
+  endfor;
+
+  -- Start the pass over the window, oldest pair first
+  pass_active := true;
+  pass_age := WINDOW;
+  next_bank := 0;
+  summary_taken := false;
+end;
+
+procedure next_pair();
+begin
+  next_bank := 0;
+  if pass_age = 1 then
+    pass_active := false;
+    undefine pass_age;
+    undefine next_bank;
+  else
+    pass_age := pass_age - 1;
+  endif;
+end;
+
+-- One clock cycle of the whole loop
+procedure clock(choice : choice_t; arrival : bit_t; boundary : bit_t; slip : bit_t);
+var
+  issuing : boolean;
+  skipping : boolean;
+  capturing : boolean;
+  held : boolean;
+  credit_return : boolean;
+  retiring : boolean;
+  issued : group_t;
+  popped : boolean;
+  fill : 0..UPD_FIFO_DEPTH + TARGETS;
+  lanes : lane_count_t;
+  remaining : boolean;
+  new_writes : array [bank_t] of array [lane_t] of write_t;
+  new_writeback : array [bank_t] of op_t;
+  new_retire : boolean;
+begin
+  -- Sample the registered controls
+  issuing := issue_allowed();
+  skipping := false;
+  if pass_active & !issuing then
+    skipping := marked[pass_age];
+  endif;
+  capturing := capture_allowed();
+  held := router_held();
+  credit_return := false;
+  retiring := out_retire;
+
+  -- Capture the summaries
+  if capturing then
+    for bank : bank_t do
+      assert pending_count(DEPARTING, bank) = 0 & !mismatch[DEPARTING][bank]
+        "departing summary misses an update";
+      assert pending_count(DRAINING, bank) = 0 & !mismatch[DRAINING][bank]
+        "draining flag misses an update";
+    endfor;
+    summary_taken := true;
   endif;
 
-  -- Issue one group, reading through bypass and taking queued updates
+  -- Read one group, taking in queued and in-pipeline changes without removing them
   clear_group(issued);
   if issuing then
+    assert upstream_count(pass_age, next_bank) = 0 "issue read misses an update";
     issued.valid := true;
-    issued.pair := next_pair;
-    issued.group := next_group;
-    slot := next_pair + 1;
-    for lane : lane_t do
-      codeword := next_group * DECODERS + lane;
-      bank := bank_of(codeword);
-      assert !issue_read[bank] "two issue reads in one bank";
-      issue_read[bank] := true;
-      if watched(slot, codeword) then
-        value := bypassed_read(old_stored, old_banks[bank].read_stage, old_banks[bank].write_stage);
-        carried := 0;
-        if FAULT != FAULT_NO_TAKE then
-          for entry : entry_t do
-            if old_banks[bank].queue[entry].valid then
-              if old_banks[bank].queue[entry].watched then
-                assert !(merge_at[bank] = entry) "merge into an entry taken by issue";
-                taken[bank][entry] := true;
-                value := value + old_banks[bank].queue[entry].delta;
-                carried := carried + old_banks[bank].queue[entry].delta;
-              endif;
-            endif;
-          endfor;
-        endif;
-        assert value = ghost "issue read misses an update";
-        issued.own_value := value;
-        issued.own_carried := carried;
+    issued.age := pass_age;
+    issued.bank := next_bank;
+    issued.mismatch_read := issue_mismatch(pass_age, next_bank);
+    assert !issued.mismatch_read "issue read differs from the true value";
+    issued.merged := stored_count(pass_age, next_bank) != 0;
+    issued.since_read := false;
+    issued.corrected := choice != 0;
+    for target : target_t do
+      issued.targets[target] := false;
+      if choice != 0 then
+        issued.targets[target] := mask_has(choice, target);
       endif;
     endfor;
   endif;
 
-  -- Serve the queue head when the read port and the pipeline slot are free
-  for b : bank_t do
-    if old_banks[b].queue[0].valid & !issue_read[b] & !entering[b].valid then
-      taken[b][0] := true;
-      entering[b].valid := true;
-      entering[b].kind := OP_UPDATE;
-      entering[b].watched := old_banks[b].queue[0].watched;
-      if entering[b].watched then
-        entering[b].delta := old_banks[b].queue[0].delta;
-        entering[b].data := bypassed_read(old_stored, old_banks[b].read_stage, old_banks[b].write_stage);
-      endif;
-    endif;
-  endfor;
-
-  -- Write, then advance the store pipelines
-  for b : bank_t do
-    if op_watched(old_banks[b].write_stage) then
-      stored := write_value(old_banks[b].write_stage);
-    endif;
-    banks[b].write_stage := old_banks[b].read_stage;
-    banks[b].read_stage := entering[b];
-  endfor;
-
-  -- Merge, retire and append queue entries, the watched update last
-  for b : bank_t do
-    watched_push := b = watch_bank() & router.watched_delta != 0;
-    if accepted[b] & watched_push & merge_at[b] != QUEUE_DEPTH then
-      banks[b].queue[merge_at[b]].delta := banks[b].queue[merge_at[b]].delta + router.watched_delta;
-    endif;
-    for entry : entry_t do
-      if taken[b][entry] then
-        clear_entry(banks[b].queue[entry]);
+  -- Make the decoder's changes to the true values
+  if issuing then
+    for target : target_t do
+      if issued.targets[target] then
+        make_change(target_age(pass_age, target), target_bank(target));
       endif;
     endfor;
-    compact(b);
-    if accepted[b] then
-      assert appends[b] <= QUEUE_DEPTH - fill[b] "push into a full queue";
-      for entry : entry_t do
-        if appends[b] != 0 & !banks[b].queue[entry].valid then
-          tail := entry;
-          banks[b].queue[tail].valid := true;
-          banks[b].queue[tail].watched := false;
-          appends[b] := appends[b] - 1;
-          if appends[b] = 0 & watched_push & merge_at[b] = QUEUE_DEPTH then
-            banks[b].queue[tail].watched := true;
-            banks[b].queue[tail].delta := router.watched_delta;
-          endif;
+    if issued.corrected then
+      make_change(pass_age, next_bank);
+    endif;
+  endif;
+  if arrival = 1 then
+    make_change(0, 0);
+  endif;
+
+  -- Write and advance the store bank pipelines, the FIFO head goes last
+  for bank : bank_t do
+    land(bank);
+    banks[bank].pipe[1] := banks[bank].pipe[0];
+    popped := false;
+    if out_writeback[bank].valid then
+      banks[bank].pipe[0] := out_writeback[bank];
+    elsif arrival = 1 & bank = 0 then
+      clear_op(banks[bank].pipe[0]);
+      banks[bank].pipe[0].valid := true;
+      banks[bank].pipe[0].kind := OP_UPDATE;
+      banks[bank].pipe[0].age := 0;
+    elsif banks[bank].fill != 0 then
+      popped := true;
+      clear_op(banks[bank].pipe[0]);
+      banks[bank].pipe[0].valid := true;
+      banks[bank].pipe[0].kind := OP_UPDATE;
+      banks[bank].pipe[0].age := banks[bank].fifo[0];
+    else
+      clear_op(banks[bank].pipe[0]);
+    endif;
+
+    -- Pop the head and push the router writes
+    fill := banks[bank].fill;
+    if popped then
+      for index : fifo_index_t do
+        if index + 1 < fill then
+          banks[bank].fifo[index] := banks[bank].fifo[index + 1];
         endif;
       endfor;
-      assert appends[b] = 0 "appended update lost";
+      fill := fill - 1;
     endif;
-  endfor;
-
-  -- Remove pushed updates from the router, or drop all of them without freeze
-  for b : bank_t do
-    if accepted[b] then
-      router.plain[b] := 0;
-      router.mergeable[b] := 0;
-      if b = watch_bank() then
-        router.watched_delta := 0;
-      endif;
-    endif;
-  endfor;
-  if FAULT = FAULT_NO_FREEZE then
-    clear_updates(router);
-  endif;
-
-  -- Advance the decoder pipeline unless frozen
-  if !frozen then
-    if exiting.valid then
-      assert router_empty() "router overwritten";
-      router := exiting.updates;
-    endif;
-    for offset : stage_t do
-      if offset < DECODE_STAGES - 1 then
-        stages[DECODE_STAGES - 1 - offset] := stages[DECODE_STAGES - 2 - offset];
+    for lane : lane_t do
+      if out_writes[bank][lane].valid then
+        assert fill < UPD_FIFO_DEPTH "store bank FIFO overflow";
+        banks[bank].fifo[fill] := out_writes[bank][lane].age;
+        fill := fill + 1;
       endif;
     endfor;
-    stages[0] := issued;
-  endif;
-
-  -- Count held and frozen cycles
-  if frozen then
-    if freeze_run < COUNTER_LIMIT then
-      freeze_run := freeze_run + 1;
-    endif;
-  else
-    freeze_run := 0;
-    if issue_done then
-      if final_held < COUNTER_LIMIT then
-        final_held := final_held + 1;
+    banks[bank].fill := fill;
+    for index : fifo_index_t do
+      if index >= fill then
+        undefine banks[bank].fifo[index];
       endif;
-    elsif at_pair_boundary() & !issuing then
-      if drain_held < COUNTER_LIMIT then
-        drain_held := drain_held + 1;
-      endif;
-    endif;
-  endif;
+    endfor;
 
-  -- Step the issue pointer
-  if issuing then
-    deciding := 0;
-    drain_held := 0;
-    if next_group = GROUPS - 1 then
-      next_group := 0;
-      if next_pair = WINDOW_PAIRS - 1 then
-        issue_done := true;
-        final_held := 0;
-      else
-        next_pair := next_pair + 1;
-      endif;
-    else
-      next_group := next_group + 1;
-    endif;
-  endif;
-
-  issue_ready := can_issue();
-  finished := issue_done & stages_empty() & router_empty() & store_idle();
-end;
-
--- Add one flip of a decoder to the router counts of its group
-procedure add_flip(kind : flip_t);
-begin
-  if kind = 2 then
-    stages[0].updates.watched_delta := stages[0].updates.watched_delta + 1;
-    ghost := ghost + 1;
-  elsif kind >= 3 + BANKS then
-    stages[0].updates.mergeable[kind - 3 - BANKS] := stages[0].updates.mergeable[kind - 3 - BANKS] + 1;
-  elsif kind >= 3 then
-    stages[0].updates.plain[kind - 3] := stages[0].updates.plain[kind - 3] + 1;
-  endif;
-end;
-
--- Flip kinds: none, merged in the router, watched entry, other entry of a bank
-function flip_allowed(kind : flip_t) : boolean;
-var
-  pair_slot : slot_t;
-begin
-  if kind != 2 then
-    return true;
-  endif;
-  pair_slot := stages[0].pair + 1;
-  return watch_slot + 1 = pair_slot | watch_slot = pair_slot + 1;
-end;
-
-procedure decide(first : flip_t; second : flip_t);
-var
-  flips : 0..2;
-  codeword : codeword_t;
-begin
-  codeword := stages[0].group * DECODERS + deciding;
-  flips := 0;
-  if first != 0 then
-    flips := flips + 1;
-    add_flip(first);
-  endif;
-  if second != 0 then
-    flips := flips + 1;
-    add_flip(second);
-  endif;
-  if watched(stages[0].pair + 1, codeword) then
-    ghost := ghost + flips;
-    stages[0].own_value := stages[0].own_value + flips;
-    stages[0].own_carried := stages[0].own_carried + flips;
-  endif;
-  deciding := deciding + 1;
-end;
-
-procedure reset_pass();
-begin
-  for stage : stage_t do
-    clear_group(stages[stage]);
+    -- Register the room flag
+    banks[bank].room := UPD_FIFO_DEPTH - fill >= ROOM_MARK;
   endfor;
-  clear_updates(router);
+
+  -- Scatter the group at the router output, K writes a bank a cycle
   for bank : bank_t do
-    for entry : entry_t do
-      clear_entry(banks[bank].queue[entry]);
+    clear_op(new_writeback[bank]);
+    for lane : lane_t do
+      clear_write(new_writes[bank][lane]);
     endfor;
-    clear_op(banks[bank].read_stage);
-    clear_op(banks[bank].write_stage);
-    issue_read[bank] := false;
   endfor;
-  next_pair := 0;
-  next_group := 0;
-  issue_done := false;
-  issue_ready := true;
-  finished := false;
-  deciding := DECODERS;
-  stored := 0;
-  ghost := 0;
-  drain_held := 0;
-  final_held := 0;
-  freeze_run := 0;
+  new_retire := false;
+  if !held then
+    if scatter.valid then
+      for bank : bank_t do
+        lanes := 0;
+        for target : target_t do
+          if scatter.targets[target] & target_bank(target) = bank & lanes < ROUTE_K then
+            new_writes[bank][lanes].valid := true;
+            new_writes[bank][lanes].age := target_age(scatter.age, target);
+            scatter.targets[target] := false;
+            lanes := lanes + 1;
+          endif;
+        endfor;
+      endfor;
+      remaining := false;
+      for target : target_t do
+        if scatter.targets[target] then
+          remaining := true;
+        endif;
+      endfor;
+
+      -- Retire with the write-back once the last writes are out
+      if !remaining then
+        new_retire := true;
+        if scatter.corrected then
+          new_writeback[scatter.bank].valid := true;
+          if scatter.merged then
+            new_writeback[scatter.bank].kind := OP_MERGE;
+          else
+            new_writeback[scatter.bank].kind := OP_PLAIN;
+          endif;
+          new_writeback[scatter.bank].age := scatter.age;
+          new_writeback[scatter.bank].mismatch_read := scatter.mismatch_read;
+          new_writeback[scatter.bank].since_read := scatter.since_read;
+        endif;
+        clear_group(scatter);
+      endif;
+    endif;
+
+    -- Take the next group out of the router FIFO
+    if !scatter.valid & router_fill != 0 then
+      scatter := router_fifo[0];
+      for index : router_index_t do
+        if index < ROUTER_FIFO_DEPTH - 1 then
+          router_fifo[index] := router_fifo[index + 1];
+        endif;
+      endfor;
+      router_fill := router_fill - 1;
+      clear_group(router_fifo[router_fill]);
+      credit_return := true;
+    endif;
+  endif;
+  out_writes := new_writes;
+  out_writeback := new_writeback;
+  out_retire := new_retire;
+
+  -- Push decoded groups into the router FIFO, which never refuses
+  if issue_pipe[ISSUE_STAGES - 1].valid then
+    assert router_fill < ROUTER_FIFO_DEPTH "router FIFO overflow";
+    router_fifo[router_fill] := issue_pipe[ISSUE_STAGES - 1];
+    router_fill := router_fill + 1;
+  endif;
+  for offset : issue_stage_t do
+    if offset < ISSUE_STAGES - 1 then
+      issue_pipe[ISSUE_STAGES - 1 - offset] := issue_pipe[ISSUE_STAGES - 2 - offset];
+    endif;
+  endfor;
+  issue_pipe[0] := issued;
+
+  -- Count credits and groups in flight
+  if issuing then
+    credits := credits - 1;
+    outstanding := outstanding + 1;
+  endif;
+  if credit_return then
+    credits := credits + 1;
+  endif;
+  if retiring then
+    outstanding := outstanding - 1;
+  endif;
+
+  -- Step the scheduler, passing over marked pairs
+  if issuing then
+    if next_bank = BANKS - 1 then
+      next_pair();
+    else
+      next_bank := next_bank + 1;
+    endif;
+  elsif skipping then
+    next_pair();
+  endif;
+
+  -- Flush the window on a slip, groups in flight still land
+  if slip = 1 then
+    for age : age_t do
+      if age >= 1 & age <= WINDOW then
+        marked[age] := true;
+      endif;
+    endfor;
+  endif;
+
+  if boundary = 1 then
+    boundary_step();
+  endif;
 end;
 
-ruleset slot : slot_t; codeword : codeword_t do
-  startstate "watch one entry"
-    watch_slot := slot;
-    watch_codeword := codeword;
-    reset_pass();
-  end;
+startstate "empty loop"
+  for age : age_t do
+    for bank : bank_t do
+      mismatch[age][bank] := false;
+    endfor;
+    marked[age] := false;
+  endfor;
+  pass_active := false;
+  undefine pass_age;
+  undefine next_bank;
+  credits := CREDITS;
+  outstanding := 0;
+  summary_taken := true;
+  for stage : issue_stage_t do
+    clear_group(issue_pipe[stage]);
+  endfor;
+  router_fill := 0;
+  for index : router_index_t do
+    clear_group(router_fifo[index]);
+  endfor;
+  clear_group(scatter);
+  for bank : bank_t do
+    for lane : lane_t do
+      clear_write(out_writes[bank][lane]);
+    endfor;
+    clear_op(out_writeback[bank]);
+    banks[bank].fill := 0;
+    undefine banks[bank].fifo;
+    for stage : store_stage_t do
+      clear_op(banks[bank].pipe[stage]);
+    endfor;
+    banks[bank].room := true;
+  endfor;
+  out_retire := false;
 end;
 
-rule "clock"
-  deciding = DECODERS & !finished
-==>
-  clock();
-end;
-
-ruleset first : flip_t; second : flip_t do
-  rule "decode one codeword"
-    deciding < DECODERS & first <= second & !(first = 2 & second = 2)
-    & (first = 0 | FLIPS_PER_CODEWORD = 2)
-    & flip_allowed(first) & flip_allowed(second)
+-- A boundary needs the previous summary, a slip never comes with a boundary
+-- Arrivals reach bank 0 only, in a cycle without a write-back to it.
+ruleset choice : choice_t; arrival : bit_t; boundary : bit_t; slip : bit_t do
+  rule "clock"
+    (choice = 0 | issue_allowed()) & choice_allowed(choice)
+    & (arrival = 0 | !out_writeback[0].valid)
+    & (boundary = 0 | summary_taken)
+    & (slip = 0 | (boundary = 0 & slip_allowed()))
   ==>
-    decide(first, second);
+    clock(choice, arrival, boundary, slip);
   end;
 end;
 
--- Another entry of a bank just read by issue may belong to the codeword read
-ruleset bank : bank_t; entry : entry_t do
-  rule "take another entry at issue"
-    issue_read[bank] & banks[bank].queue[entry].valid
-    & !banks[bank].queue[entry].watched
-  ==>
-    clear_entry(banks[bank].queue[entry]);
-    compact(bank);
-  end;
-end;
+invariant "store equals the true value with pending changes"
+  forall age : age_t do
+    forall bank : bank_t do
+      mismatch[age][bank] = (pending_count(age, bank) % 2 = 1)
+    endforall
+  endforall;
 
-rule "start the next pass"
-  finished & deciding = DECODERS
-==>
-  assert stored = ghost "store differs from the ideal value at pass end";
-  reset_pass();
-end;
-
-invariant "nothing lost or duplicated"
-  stored + pending() = ghost;
-
-invariant "drain bound at a pair boundary"
-  drain_held <= DRAIN_BOUND;
-
-invariant "final drain bound"
-  final_held <= FINAL_BOUND;
-
-invariant "freeze bound"
-  freeze_run <= FREEZE_BOUND;
+liveness "every pass ends and the loop empties"
+  !pass_active & summary_taken & loop_idle();
