@@ -5,169 +5,122 @@
 module plm_corr_router
   import plm_pkg::*;
   import plm_gf_pkg::*;
+  import plm_wm_pkg::*;
   import plm_rx_decode_pkg::*;
-#(
-    parameter int unsigned FLIP_LANES = 8
-) (
+(
     input logic clk_i,
     input logic rst_ni,
     input logic dec_valid_i,
-    input plm_dec_result_t dec_result_i[PLM_NDEC],
-    input plm_syn_t dec_issue_i[PLM_NDEC],
-    input plm_group_info_t dec_info_i,
-    input logic [PLM_STORE_BANKS-1:0] push_ready_i,
-    input logic flip_ready_i,
-    output logic enable_o,
-    output plm_bank_op_t push_o[PLM_STORE_BANKS][PLM_ROUTER_SLOTS],
-    output logic writeback_o,
-    output plm_pair_slot_t writeback_slot_o,
-    output plm_group_t writeback_group_o,
-    output plm_syn_t writeback_data_o[PLM_NDEC],
-    output plm_flip_t flip_o[FLIP_LANES],
-    output logic stage_valid_o,
-    output logic register_empty_o,
-    output logic flips_empty_o
+    input plm_dec_group_t dec_group_i,
+    output logic credit_return_o,
+    output logic retire_o,
+    output logic [PLM_ROUTER_FIFO_W-1:0] backlog_o,
+    output plm_writeback_t writeback_o,
+    output plm_bank_op_t upd_o[PLM_STORE_BANKS][PLM_ROUTE_K],
+    input logic [PLM_STORE_BANKS-1:0] upd_room_i,
+    output plm_flip_entry_t flip_o[PLM_FLIP_BANKS][PLM_ROUTE_K],
+    input logic [PLM_FLIP_BANKS-1:0] flip_room_i,
+    output logic hold_o,
+    output logic extra_o
 );
 
   localparam int unsigned Candidates = PLM_CANDIDATES;
-  localparam int unsigned Banks = PLM_STORE_BANKS;
-  localparam int unsigned Slots = PLM_ROUTER_SLOTS;
+  localparam int unsigned CandidateW = $clog2(Candidates);
+  localparam int unsigned IndexW = $clog2(PLM_T_MAX);
+  localparam int unsigned Depth = PLM_ROUTER_FIFO_DEPTH;
+  localparam int unsigned PointerW = $clog2(Depth);
+  localparam int unsigned K = PLM_ROUTE_K;
+  localparam int unsigned FlipK = PLM_ROUTE_K;
+
+  // Use three of the write ports of each store bank
+  // At the target error rates a pass then needs at most three extra router cycles, against one
+  // with four ports, and the selection and delta logic of the fourth port are saved.
+  localparam int unsigned StoreK = PLM_ROUTE_K < 3 ? PLM_ROUTE_K : 3;
+  localparam int unsigned FewestK = StoreK < FlipK ? StoreK : FlipK;
+  localparam int unsigned MostK = StoreK > FlipK ? StoreK : FlipK;
+  localparam int unsigned SlotW = $clog2(MostK);
   localparam int unsigned RankW = $clog2(Candidates);
-  localparam int unsigned CodewordW = $clog2(PLM_N);
+  localparam int unsigned Steps = (Candidates + FewestK - 1) / FewestK;
+  localparam int unsigned StepW = $clog2(Steps);
+  localparam int unsigned TargetW = PLM_ROW_W;
+  localparam int unsigned HalfGroups = PLM_GROUP_CYCLES / 2;
+  localparam int unsigned T3Positions = 3;
   localparam logic [PLM_PAIR_SLOT_W:0] RingStep = 1;
   localparam logic [PLM_PAIR_SLOT_W:0] RingBack = (PLM_PAIR_SLOT_W + 1)'(PLM_PAIR_SLOTS - 1);
 
-  typedef logic [PLM_BANK_W-1:0] bank_t;
+  typedef logic [CandidateW-1:0] candidate_t;
   typedef logic [RankW-1:0] rank_t;
+  typedef logic [StepW-1:0] step_t;
+  typedef logic [SlotW-1:0] slot_t;
+  typedef logic [TargetW-1:0] target_t;
 
-  // One corrected position: a crossing update and a data flip
+  // Cycle and write port of the entry of each rank within its bank
   typedef struct packed {
-    logic                      valid;
-    bank_t                     bank;
-    plm_store_key_t            key;
-    plm_syn_t                  delta;
-    plm_block_slot_t           block;
-    logic [PLM_HALFROW_W-1:0]  halfrow;
-    logic [PLM_HALF_BIT_W-1:0] bit_index;
-  } candidate_t;
+    step_t step;
+    slot_t slot;
+  } place_t;
 
-  // Syndromes of the crossing positions of each lane, scaled by the group later
+  typedef place_t [Candidates-1:0] place_table_t;
+
+  function automatic place_table_t build_places(int unsigned ports);
+    for (int unsigned rank = 0; rank < Candidates; rank++) begin
+      build_places[rank].step = step_t'(rank / ports);
+      build_places[rank].slot = slot_t'(rank % ports);
+    end
+  endfunction
+
+  localparam place_table_t StorePlace = build_places(StoreK);
+  localparam place_table_t FlipPlace = build_places(FlipK);
+
+  // Group fields the stages carry along
+  typedef struct packed {
+    plm_pair_slot_t  slot;
+    plm_group_t      group;
+    plm_block_slot_t older_block;
+    plm_block_slot_t newer_block;
+  } info_t;
+
+  // Input FIFO entry, candidate c is position c mod 4 of lane c / 4
+  typedef struct packed {
+    info_t                                info;
+    logic [Candidates-1:0]                valid;
+    logic [Candidates-1:0][PLM_POS_W-1:0] position;
+  } entry_t;
+
+  // Candidate after the position compare
+  // A row-part candidate (part set) targets codeword position - 480 of the next pair, a column
+  // part candidate codeword position of the previous pair. lead names the first candidate of
+  // the same position, which is the candidate itself for a leader.
+  typedef struct packed {
+    logic       valid;
+    logic       part;
+    target_t    target;
+    logic       leader;
+    candidate_t lead;
+  } derived_t;
+
+  // Candidate with its ranks in its store bank and window bank
+  typedef struct packed {
+    logic                       valid;
+    logic                       part;
+    target_t                    target;
+    place_t                     store_place;
+    plm_wm_bank_t               flip_bank;
+    place_t                     flip_place;
+    logic [PLM_FLIP_BYTE_W-1:0] row_byte;
+  } ranked_t;
+
   typedef plm_syn_t [PLM_NDEC-1:0] lane_syn_t;
 
+  // Build the syndromes of the crossing position of each lane in group 0
   function automatic lane_syn_t build_lane_syn(int unsigned first_degree);
     for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
       build_lane_syn[lane] = syn_of_degree(first_degree - lane);
     end
   endfunction
 
-  localparam lane_syn_t RowBase = build_lane_syn(PLM_CW_LEN - 1);
   localparam lane_syn_t ColumnBase = build_lane_syn(PLM_N - 1);
-  localparam int unsigned T3Positions = 3;
-
-  // Split each corrected position into its update, flip and write-back share
-  // A corrected codeword keeps only the S7 of a T3 pattern, because the decoder accepts a pattern
-  // only when its S1, S3 and S5, and S7 in T4, equal those read. So only the S7 powers of the at
-  // most three positions of a T3 pattern are formed here.
-  candidate_t derived[Candidates];
-  plm_syn_t derived_writeback[PLM_NDEC];
-  plm_syn_t group_factor;
-
-  assign group_factor = PLM_GROUP_SYN[dec_info_i.group];
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
-      logic [CodewordW-1:0] codeword;
-      plm_syn_t column_delta;
-      plm_syn_t row_delta;
-      codeword = CodewordW'(dec_info_i.group) * CodewordW'(PLM_NDEC) + CodewordW'(lane);
-      column_delta = syn_scale(group_factor, ColumnBase[lane]);
-      row_delta = syn_scale(group_factor, RowBase[lane]);
-
-      derived_writeback[lane] = dec_issue_i[lane];
-      if (dec_result_i[lane].status == PLM_DEC_CORRECTED) begin
-        derived_writeback[lane].s1 = '0;
-        derived_writeback[lane].s3 = '0;
-        derived_writeback[lane].s5 = '0;
-        if (dec_info_i.code == PLM_CODE_T4) begin
-          derived_writeback[lane].s7 = '0;
-        end else begin
-          for (int unsigned index = 0; index < T3Positions; index++) begin
-            if (dec_result_i[lane].pos_valid[index]) begin
-              derived_writeback[lane].s7 = derived_writeback[lane].s7 ^
-                  position_seventh(dec_result_i[lane].pos[index]);
-            end
-          end
-        end
-      end
-
-      for (int unsigned index = 0; index < PLM_T_MAX; index++) begin
-        candidate_t candidate;
-        logic [PLM_POS_W-1:0] position;
-        logic column_part;
-        logic [CodewordW-1:0] target;
-        logic [CodewordW-1:0] row;
-        logic [CodewordW-1:0] column;
-
-        position = dec_result_i[lane].pos[index];
-        column_part = position < PLM_POS_W'(PLM_N);
-        target = column_part ? CodewordW'(position) : CodewordW'(position - PLM_POS_W'(PLM_N));
-        row = column_part ? target : codeword;
-        column = column_part ? codeword : target;
-
-        candidate.valid = dec_valid_i && dec_result_i[lane].status == PLM_DEC_CORRECTED &&
-            dec_result_i[lane].pos_valid[index];
-        candidate.bank = target[PLM_BANK_W-1:0];
-        candidate.key.slot = column_part ? pair_slot_add(dec_info_i.slot, RingBack) :
-            pair_slot_add(dec_info_i.slot, RingStep);
-        candidate.key.row = plm_store_row_t'(target >> PLM_BANK_W);
-        candidate.delta = column_part ? column_delta : row_delta;
-        candidate.block = column_part ? dec_info_i.older_block : dec_info_i.newer_block;
-        candidate.halfrow = {row, 1'b0} + PLM_HALFROW_W'(column >= CodewordW'(PLM_HALF_BITS));
-        candidate.bit_index = column >= CodewordW'(PLM_HALF_BITS) ?
-            PLM_HALF_BIT_W'(column - CodewordW'(PLM_HALF_BITS)) : PLM_HALF_BIT_W'(column);
-        derived[lane*PLM_T_MAX+index] = candidate;
-      end
-    end
-  end
-
-  // Check that a T3 pattern leaves the fourth position empty
-  logic [PLM_NDEC-1:0] t3_fourth;
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
-      t3_fourth[lane] = dec_info_i.code == PLM_CODE_T3 &&
-          dec_result_i[lane].status == PLM_DEC_CORRECTED && dec_result_i[lane].pos_valid[PLM_T_MAX-1];
-    end
-  end
-
-  // Match candidates by their positions, ahead of the derived fields
-  // Two candidates of a group update one store entry exactly when they name one position, because
-  // the bank count divides 480 and the two parts cross into different pair slots. Column-part flips
-  // share a half-row when their positions match, because no group straddles the middle column, and
-  // row-part flips when they come from one lane and lie in one half. The flip key encodes this.
-  localparam logic [PLM_POS_W-1:0] UpperHalf = PLM_POS_W'(PLM_N + PLM_HALF_BITS);
-
-  typedef logic [PLM_POS_W-1:0] position_t;
-  typedef logic [PLM_POS_W:0] flip_key_t;
-
-  position_t candidate_position[Candidates];
-  flip_key_t flip_key[Candidates];
-
-  always_comb begin
-    for (int unsigned index = 0; index < Candidates; index++) begin
-      candidate_position[index] = dec_result_i[index/PLM_T_MAX].pos[index%PLM_T_MAX];
-      if (candidate_position[index] < PLM_POS_W'(PLM_N)) begin
-        flip_key[index] = {1'b1, candidate_position[index]};
-      end else begin
-        flip_key[index] = {
-          1'b0,
-          (PLM_POS_W - PLM_LANE_W - 1)'(0),
-          PLM_LANE_W'(index / PLM_T_MAX),
-          candidate_position[index] >= UpperHalf
-        };
-      end
-    end
-  end
+  localparam lane_syn_t RowBase = build_lane_syn(PLM_CW_LEN - 1);
 
   // Count ones in a balanced adder tree
   function automatic rank_t count_ones(logic [Candidates-1:0] bits);
@@ -183,295 +136,693 @@ module plm_corr_router
     return rank_t'(sums[0]);
   endfunction
 
-  // Merge updates per codeword and rank the codewords within their bank
-  // The first valid candidate of an entry leads it. A leader's rank is the number of leaders
-  // ahead of it in its bank, and every candidate takes the rank of its one leader. The ranks
-  // are worked out ahead of the stage register so that the shared enable only sees registered
-  // hand-over counts.
-  logic [Candidates-1:0] update_leader;
-  rank_t leader_bank_rank[Candidates];
-  rank_t update_rank[Candidates];
+  // Write back the decoded entries as the group arrives
+  // A T4 lane and S1 to S5 of a T3 lane are corrected to zero, so w equals the issue value
+  // there. Only S7 of a T3 lane needs the powers of its at most three positions.
+  plm_writeback_t writeback_d;
+  logic [PLM_NDEC-1:0] t3_fourth;
+  logic [PLM_NDEC-1:0] lane_repeats;
+  logic [PLM_NDEC-1:0] count_differs;
 
   always_comb begin
-    logic [Candidates-1:0] match;
-    logic [Candidates-1:0] ahead;
-    for (int unsigned index = 0; index < Candidates; index++) begin
-      match = '0;
-      for (int unsigned earlier = 0; earlier < index; earlier++) begin
-        match[earlier] = derived[earlier].valid &&
-            candidate_position[earlier] == candidate_position[index];
-      end
-      update_leader[index] = derived[index].valid && match == '0;
-    end
-    for (int unsigned index = 0; index < Candidates; index++) begin
-      ahead = '0;
-      for (int unsigned earlier = 0; earlier < index; earlier++) begin
-        ahead[earlier] = update_leader[earlier] &&
-            candidate_position[earlier][PLM_BANK_W-1:0] == candidate_position[index][PLM_BANK_W-1:0];
-      end
-      leader_bank_rank[index] = count_ones(ahead);
-    end
-    for (int unsigned index = 0; index < Candidates; index++) begin
-      update_rank[index] = '0;
-      for (int unsigned earlier = 0; earlier <= index; earlier++) begin
-        update_rank[index] = update_rank[index] | (leader_bank_rank[earlier] & {RankW{
-            update_leader[earlier] && candidate_position[earlier] == candidate_position[index]
-        }});
-      end
-    end
-  end
+    writeback_d = '0;
+    writeback_d.slot = dec_group_i.info.slot;
+    writeback_d.group = dec_group_i.info.group;
+    for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
+      plm_dec_result_t result;
+      logic corrected;
+      plm_syn_t issue;
+      plm_syn_t fixed;
+      result = dec_group_i.result[lane];
+      corrected = result.status == PLM_DEC_CORRECTED;
+      issue = dec_group_i.issue[lane];
 
-  // Merge flips per half-row and rank the half-rows
-  logic [Candidates-1:0] flip_leader;
-  rank_t leader_rank[Candidates];
-  rank_t flip_rank[Candidates];
-
-  always_comb begin
-    logic [Candidates-1:0] match;
-    logic [Candidates-1:0] ahead;
-    for (int unsigned index = 0; index < Candidates; index++) begin
-      match = '0;
-      for (int unsigned earlier = 0; earlier < index; earlier++) begin
-        match[earlier] = derived[earlier].valid && flip_key[earlier] == flip_key[index];
-      end
-      flip_leader[index] = derived[index].valid && match == '0;
-    end
-    for (int unsigned index = 0; index < Candidates; index++) begin
-      ahead = '0;
-      for (int unsigned earlier = 0; earlier < index; earlier++) begin
-        ahead[earlier] = flip_leader[earlier];
-      end
-      leader_rank[index] = count_ones(ahead);
-    end
-    for (int unsigned index = 0; index < Candidates; index++) begin
-      flip_rank[index] = '0;
-      for (int unsigned earlier = 0; earlier <= index; earlier++) begin
-        flip_rank[index] = flip_rank[index] | (leader_rank[earlier] & {RankW{
-            flip_leader[earlier] && flip_key[earlier] == flip_key[index]
-        }});
-      end
-    end
-  end
-
-  // Count the hand-over steps the group needs
-  localparam int unsigned SlotW = $clog2(Slots);
-  localparam int unsigned LaneW = $clog2(FLIP_LANES);
-  localparam int unsigned StepW = RankW - SlotW;
-  localparam int unsigned Steps = 1 << StepW;
-  typedef logic [StepW-1:0] step_t;
-
-  function automatic step_t update_step(rank_t rank);
-    return step_t'(rank >> SlotW);
-  endfunction
-
-  function automatic step_t flip_step(rank_t rank);
-    return step_t'(rank >> LaneW);
-  endfunction
-
-  // Find the steps from the leaders alone, whose ranks cover every candidate
-  // Each count is tested against every threshold at once rather than through a chain of maximum
-  // stages.
-  logic [Steps-1:1] update_reached;
-  logic [Steps-1:1] flip_reached;
-  step_t update_steps;
-  step_t flip_steps;
-  step_t last_step;
-
-  always_comb begin
-    update_reached = '0;
-    flip_reached   = '0;
-    for (int unsigned step = 1; step < Steps; step++) begin
-      for (int unsigned index = 0; index < Candidates; index++) begin
-        update_reached[step] = update_reached[step] ||
-            (update_leader[index] && 32'(update_step(leader_bank_rank[index])) >= step);
-        flip_reached[step] = flip_reached[step] ||
-            (flip_leader[index] && 32'(flip_step(leader_rank[index])) >= step);
-      end
-    end
-    update_steps = '0;
-    flip_steps   = '0;
-    for (int unsigned step = 1; step < Steps; step++) begin
-      if (update_reached[step]) update_steps = step_t'(step);
-      if (flip_reached[step]) flip_steps = step_t'(step);
-    end
-    last_step = update_steps > flip_steps ? update_steps : flip_steps;
-  end
-
-  // Router stage, held while its updates and flips are handed over
-  logic stage_valid_q;
-  plm_pair_slot_t stage_slot_q;
-  plm_group_t stage_group_q;
-  candidate_t stage_q[Candidates];
-  rank_t stage_update_rank_q[Candidates];
-  rank_t stage_flip_rank_q[Candidates];
-  plm_syn_t stage_writeback_q[PLM_NDEC];
-  step_t last_step_q;
-  step_t step_q;
-
-  // Pick the updates and flips of the current step
-  logic [Candidates-1:0] update_select;
-  logic [Candidates-1:0] flip_select;
-
-  always_comb begin
-    for (int unsigned index = 0; index < Candidates; index++) begin
-      update_select[index] = stage_valid_q && stage_q[index].valid &&
-          update_step(stage_update_rank_q[index]) == step_q;
-      flip_select[index] = stage_valid_q && stage_q[index].valid &&
-          flip_step(stage_flip_rank_q[index]) == step_q;
-    end
-  end
-
-  // Freeze unless the register and flip lanes empty and the stage leaves whole
-  plm_bank_op_t register_q[Banks][Slots];
-  plm_flip_t flip_q[FLIP_LANES];
-  logic [Banks-1:0] bank_busy;
-  logic [FLIP_LANES-1:0] flip_busy;
-  logic register_clears;
-  logic flips_clear;
-  logic load;
-
-  always_comb begin
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      bank_busy[bank] = 1'b0;
-      for (int unsigned slot = 0; slot < Slots; slot++) begin
-        bank_busy[bank] = bank_busy[bank] || register_q[bank][slot].valid;
-      end
-    end
-    for (int unsigned lane = 0; lane < FLIP_LANES; lane++) flip_busy[lane] = flip_q[lane].valid;
-  end
-
-  assign register_clears = (bank_busy & ~push_ready_i) == '0;
-  assign flips_clear = flip_busy == '0 || flip_ready_i;
-  assign load = register_clears && flips_clear;
-  assign enable_o = load && !(stage_valid_q && step_q != last_step_q);
-
-  // Fill the router register and the flip lanes from the stage
-  // Candidates of one rank share their entry or half-row, so their fields are OR-ed rather
-  // than picked in order.
-  plm_bank_op_t register_d[Banks][Slots];
-  plm_flip_t flip_d[FLIP_LANES];
-
-  always_comb begin
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      for (int unsigned slot = 0; slot < Slots; slot++) begin
-        logic [Candidates-1:0] hit;
-        for (int unsigned index = 0; index < Candidates; index++) begin
-          hit[index] = update_select[index] && stage_q[index].bank == bank_t'(bank) &&
-              stage_update_rank_q[index][SlotW-1:0] == SlotW'(slot);
-        end
-        register_d[bank][slot] = '0;
-        register_d[bank][slot].valid = hit != '0;
-        for (int unsigned index = 0; index < Candidates; index++) begin
-          register_d[bank][slot].key = register_d[bank][slot].key |
-              (stage_q[index].key & {$bits(plm_store_key_t) {hit[index]}});
-          register_d[bank][slot].value = register_d[bank][slot].value ^
-              (stage_q[index].delta & {$bits(plm_syn_t) {hit[index]}});
+      // Form the syndromes of the corrected positions
+      fixed = issue;
+      if (dec_group_i.info.code == PLM_CODE_T3) begin
+        fixed.s7 = '0;
+        for (int unsigned index = 0; index < T3Positions; index++) begin
+          if (result.pos_valid[index]) fixed.s7 = fixed.s7 ^ position_seventh(result.pos[index]);
         end
       end
-    end
-  end
+      writeback_d.lane_valid[lane] = dec_valid_i && corrected;
+      writeback_d.plain[lane] = !dec_group_i.merged[lane];
+      writeback_d.value[lane] = dec_group_i.merged[lane] ? fixed : issue ^ fixed;
 
-  // Decode the bit of each candidate once for every flip lane
-  logic [PLM_HALF_BITS-1:0] bit_onehot[Candidates];
-
-  always_comb begin
-    for (int unsigned index = 0; index < Candidates; index++) begin
-      for (int unsigned bit_index = 0; bit_index < PLM_HALF_BITS; bit_index++) begin
-        bit_onehot[index][bit_index] = stage_q[index].bit_index == PLM_HALF_BIT_W'(bit_index);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < FLIP_LANES; lane++) begin
-      logic [Candidates-1:0] hit;
-      for (int unsigned index = 0; index < Candidates; index++) begin
-        hit[index] = flip_select[index] && stage_flip_rank_q[index][LaneW-1:0] == LaneW'(lane);
-      end
-      flip_d[lane] = '0;
-      flip_d[lane].valid = hit != '0;
-      for (int unsigned index = 0; index < Candidates; index++) begin
-        flip_d[lane].block = flip_d[lane].block |
-            (stage_q[index].block & {PLM_BLOCK_SLOT_W{hit[index]}});
-        flip_d[lane].halfrow = flip_d[lane].halfrow |
-            (stage_q[index].halfrow & {PLM_HALFROW_W{hit[index]}});
-        flip_d[lane].mask = flip_d[lane].mask | (bit_onehot[index] & {PLM_HALF_BITS{hit[index]}});
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned bank = 0; bank < Banks; bank++) begin
-        for (int unsigned slot = 0; slot < Slots; slot++) register_q[bank][slot] <= '0;
-      end
-      for (int unsigned lane = 0; lane < FLIP_LANES; lane++) flip_q[lane] <= '0;
-    end else begin
-      for (int unsigned bank = 0; bank < Banks; bank++) begin
-        for (int unsigned slot = 0; slot < Slots; slot++) begin
-          if (load) begin
-            register_q[bank][slot] <= register_d[bank][slot];
-          end else if (push_ready_i[bank]) begin
-            register_q[bank][slot].valid <= 1'b0;
+      // Check the result encoding the router relies on
+      t3_fourth[lane] = dec_group_i.info.code == PLM_CODE_T3 && corrected &&
+          result.pos_valid[PLM_T_MAX-1];
+      count_differs[lane] = corrected && result.pos_valid != PLM_T_MAX'((1 << result.count) - 1);
+      lane_repeats[lane] = 1'b0;
+      for (int unsigned index = 0; index < PLM_T_MAX; index++) begin
+        for (int unsigned other = 0; other < index; other++) begin
+          if (corrected && result.pos_valid[index] && result.pos_valid[other] &&
+              result.pos[index] == result.pos[other]) begin
+            lane_repeats[lane] = 1'b1;
           end
         end
       end
-      for (int unsigned lane = 0; lane < FLIP_LANES; lane++) begin
-        if (load) begin
-          flip_q[lane] <= flip_d[lane];
-        end else if (flip_ready_i) begin
-          flip_q[lane].valid <= 1'b0;
-        end
+    end
+    writeback_d.valid = writeback_d.lane_valid != '0;
+  end
+
+  logic writeback_valid_q;
+  plm_pair_slot_t writeback_slot_q;
+  plm_group_t writeback_group_q;
+  logic [PLM_NDEC-1:0] writeback_lanes_q;
+  logic [PLM_NDEC-1:0] writeback_plain_q;
+  plm_syn_t [PLM_NDEC-1:0] writeback_value_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writeback_valid_q <= 1'b0;
+    end else begin
+      writeback_valid_q <= writeback_d.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    writeback_slot_q  <= writeback_d.slot;
+    writeback_group_q <= writeback_d.group;
+    writeback_lanes_q <= writeback_d.lane_valid;
+    writeback_plain_q <= writeback_d.plain;
+    writeback_value_q <= writeback_d.value;
+  end
+
+  assign writeback_o.valid = writeback_valid_q;
+  assign writeback_o.slot = writeback_slot_q;
+  assign writeback_o.group = writeback_group_q;
+  assign writeback_o.lane_valid = writeback_lanes_q;
+  assign writeback_o.plain = writeback_plain_q;
+  assign writeback_o.value = writeback_value_q;
+
+  // Keep only the positions of corrected lanes
+  entry_t entry_in;
+
+  always_comb begin
+    entry_in.info.slot = dec_group_i.info.slot;
+    entry_in.info.group = dec_group_i.info.group;
+    entry_in.info.older_block = dec_group_i.info.older_block;
+    entry_in.info.newer_block = dec_group_i.info.newer_block;
+    for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
+      for (int unsigned index = 0; index < PLM_T_MAX; index++) begin
+        entry_in.valid[lane*PLM_T_MAX+index] = dec_group_i.result[lane].status ==
+            PLM_DEC_CORRECTED && dec_group_i.result[lane].pos_valid[index];
+        entry_in.position[lane*PLM_T_MAX+index] = dec_group_i.result[lane].pos[index];
       end
     end
   end
 
-  // Take the next group or step through the one held
+  // Flow control between the FIFO, the two stage registers and the scatter
+  // The scatter steps through the group held in stage B while the room flags allow, and stage B
+  // takes the next group in the cycle of the last step. An empty stage fills even while held.
+  logic hold_q;
+  logic a_valid_q;
+  logic b_valid_q;
+  step_t step_q;
+  step_t last_step_q;
+  logic [PLM_ROUTER_FIFO_W-1:0] fifo_count_q;
+  logic b_last;
+  logic emit;
+  logic b_free;
+  logic a_free;
+  logic pop;
+
+  assign b_last = step_q == last_step_q;
+  assign emit = b_valid_q && !hold_q;
+  assign b_free = !b_valid_q || (b_last && !hold_q);
+  assign a_free = !a_valid_q || b_free;
+  assign pop = fifo_count_q != '0 && a_free;
+
+  // Input FIFO in a register file, never refused
+  // The scheduler issues a group only against a credit, and a credit comes back when a group
+  // leaves here, so a write always finds a free entry.
+  localparam int unsigned EntryW = $bits(entry_t);
+
+  logic [PointerW-1:0] write_pointer_q;
+  logic [PointerW-1:0] read_pointer_q;
+  logic [PointerW-1:0] read_pointer_d;
+  logic [  EntryW-1:0] read_data;
+
+  function automatic logic [PointerW-1:0] pointer_next(logic [PointerW-1:0] pointer);
+    return pointer == PointerW'(Depth - 1) ? '0 : pointer + 1'b1;
+  endfunction
+
+  assign read_pointer_d = pop ? pointer_next(read_pointer_q) : read_pointer_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_valid_q <= 1'b0;
+      write_pointer_q <= '0;
+      read_pointer_q <= '0;
+      fifo_count_q <= '0;
+    end else begin
+      if (dec_valid_i) write_pointer_q <= pointer_next(write_pointer_q);
+      read_pointer_q <= read_pointer_d;
+      fifo_count_q   <= fifo_count_q + PLM_ROUTER_FIFO_W'(dec_valid_i) - PLM_ROUTER_FIFO_W'(pop);
+    end
+  end
+
+  assign credit_return_o = pop;
+
+  // Register each write, then keep it one more cycle
+  // The macro pins are driven from flops only, to avoid a hold race from the input port. The
+  // head is read one cycle ahead, from the pointer it will have, and a read returns the old word
+  // of an entry written in the same cycle. An entry that becomes the head within two cycles of
+  // its arrival is therefore taken from one of the two copies.
+  entry_t new_entry_q;
+  entry_t old_entry_q;
+  logic new_valid_q;
+  logic old_valid_q;
+  logic [PointerW-1:0] new_pointer_q;
+  logic [PointerW-1:0] old_pointer_q;
+  entry_t head;
+
+  always_ff @(posedge clk_i) begin
+    new_entry_q <= entry_in;
+    old_entry_q <= new_entry_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      new_valid_q   <= 1'b0;
+      old_valid_q   <= 1'b0;
+      new_pointer_q <= '0;
+      old_pointer_q <= '0;
+    end else begin
+      new_valid_q   <= dec_valid_i;
+      old_valid_q   <= new_valid_q;
+      new_pointer_q <= write_pointer_q;
+      old_pointer_q <= new_pointer_q;
+    end
+  end
+
+  plm_ram_1r1w #(
+      .DEPTH(Depth),
+      .WIDTH(EntryW)
+  ) u_fifo (
+      .clk_i       (clk_i),
+      .write_en_i  (new_valid_q),
+      .write_addr_i(new_pointer_q),
+      .write_data_i(new_entry_q),
+      .read_en_i   (1'b1),
+      .read_addr_i (read_pointer_d),
+      .read_data_o (read_data)
+  );
+
+  always_comb begin
+    if (new_valid_q && new_pointer_q == read_pointer_q) begin
+      head = new_entry_q;
+    end else if (old_valid_q && old_pointer_q == read_pointer_q) begin
+      head = old_entry_q;
+    end else begin
+      head = entry_t'(read_data);
+    end
+  end
+
+  // Stage A: derive the candidates and compare positions
+  // Updates of one store entry name one position, because the bank count divides 480 and the
+  // two parts cross into different pair slots. Positions within a lane differ, so at most one
+  // candidate of each earlier lane can match, and the first matching lane names the leader.
+  derived_t derived[Candidates];
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
+      for (int unsigned index = 0; index < PLM_T_MAX; index++) begin
+        logic [PLM_POS_W-1:0] position;
+        logic [PLM_NDEC-1:0] lane_match;
+        logic [PLM_NDEC-1:0][IndexW-1:0] match_index;
+        int unsigned candidate;
+        candidate = lane * PLM_T_MAX + index;
+        position = head.position[candidate];
+
+        // Compare with every candidate of the earlier lanes
+        lane_match = '0;
+        match_index = '0;
+        for (int unsigned earlier = 0; earlier < lane; earlier++) begin
+          for (int unsigned other = 0; other < PLM_T_MAX; other++) begin
+            if (head.valid[earlier*PLM_T_MAX+other] &&
+                head.position[earlier*PLM_T_MAX+other] == position) begin
+              lane_match[earlier]  = 1'b1;
+              match_index[earlier] = IndexW'(other);
+            end
+          end
+        end
+
+        // Point at the first matching lane
+        derived[candidate].lead = candidate_t'(candidate);
+        for (int earlier = int'(lane) - 1; earlier >= 0; earlier--) begin
+          if (lane_match[earlier]) begin
+            derived[candidate].lead = {PLM_LANE_W'(earlier), match_index[earlier]};
+          end
+        end
+
+        derived[candidate].valid = head.valid[candidate];
+        derived[candidate].part = position >= PLM_POS_W'(PLM_N);
+        derived[candidate].target = derived[candidate].part ?
+            target_t'(position - PLM_POS_W'(PLM_N)) : target_t'(position);
+        derived[candidate].leader = head.valid[candidate] && lane_match == '0;
+      end
+    end
+  end
+
+  info_t a_info_q;
+  derived_t [Candidates-1:0] a_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q <= 1'b0;
+    end else if (a_free) begin
+      a_valid_q <= pop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_free) begin
+      a_info_q <= head.info;
+      for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
+        a_q[candidate] <= derived[candidate];
+      end
+    end
+  end
+
+  // Stage B: locate each candidate in its store bank and window bank
+  // A column-part flip of position p sits in half-row 2p + h of the older block, h set for the
+  // upper 30 groups, at byte group mod 30. A row-part flip of lane l sits in half-row
+  // 2 (8 group + l) + h' of the newer block, h' set for a target of 240 or more.
+  logic [PLM_BANK_W-1:0] store_bank[Candidates];
+  plm_wm_bank_t flip_bank[Candidates];
+  logic [PLM_FLIP_BYTE_W-1:0] row_byte[Candidates];
+  logic [Candidates-1:0] flip_leader;
+
+  always_comb begin
+    for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
+      target_t target;
+      logic upper;
+      target_t half_target;
+      plm_wm_halfrow_t halfrow;
+      target = a_q[candidate].target;
+      upper = target >= target_t'(PLM_HALF_BITS);
+      half_target = upper ? target - target_t'(PLM_HALF_BITS) : target;
+      store_bank[candidate] = target[PLM_BANK_W-1:0];
+      row_byte[candidate] = PLM_FLIP_BYTE_W'(half_target >> $clog2(PLM_FLIP_MASK_W));
+      if (a_q[candidate].part) begin
+        halfrow = {a_info_q.group, PLM_LANE_W'(candidate / PLM_T_MAX), upper};
+        flip_bank[candidate] = plm_wm_bank(a_info_q.newer_block[0], halfrow);
+      end else begin
+        halfrow = {target, a_info_q.group >= plm_group_t'(HalfGroups)};
+        flip_bank[candidate] = plm_wm_bank(a_info_q.older_block[0], halfrow);
+      end
+      flip_leader[candidate] = a_q[candidate].valid &&
+          (a_q[candidate].part || a_q[candidate].leader);
+    end
+  end
+
+  // Rank the leaders within their banks by counting the leaders ahead
+  rank_t leader_store_rank[Candidates];
+  rank_t leader_flip_rank [Candidates];
+
+  always_comb begin
+    for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
+      logic [Candidates-1:0] store_ahead;
+      logic [Candidates-1:0] flip_ahead;
+      store_ahead = '0;
+      flip_ahead  = '0;
+      for (int unsigned earlier = 0; earlier < candidate; earlier++) begin
+        store_ahead[earlier] = a_q[earlier].leader && store_bank[earlier] == store_bank[candidate];
+        flip_ahead[earlier]  = flip_leader[earlier] && flip_bank[earlier] == flip_bank[candidate];
+      end
+      leader_store_rank[candidate] = count_ones(store_ahead);
+      leader_flip_rank[candidate]  = count_ones(flip_ahead);
+    end
+  end
+
+  // Give every follower the rank of its leader
+  ranked_t ranked[Candidates];
+
+  always_comb begin
+    for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
+      ranked[candidate].valid = a_q[candidate].valid;
+      ranked[candidate].part = a_q[candidate].part;
+      ranked[candidate].target = a_q[candidate].target;
+      ranked[candidate].store_place = StorePlace[leader_store_rank[a_q[candidate].lead]];
+      ranked[candidate].flip_bank = flip_bank[candidate];
+      ranked[candidate].flip_place = FlipPlace[a_q[candidate].part ?
+          leader_flip_rank[candidate] : leader_flip_rank[a_q[candidate].lead]];
+      ranked[candidate].row_byte = row_byte[candidate];
+    end
+  end
+
+  // Find the cycles the group needs from the fullest bank
+  // Each leader is tested against every step at once rather than through a chain of maximum
+  // stages.
+  logic [Steps-1:0] reached;
+  step_t last_step;
+
+  always_comb begin
+    reached = '0;
+    for (int unsigned step = 1; step < Steps; step++) begin
+      for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
+        if ((a_q[candidate].leader && int'(leader_store_rank[candidate]) >= step * StoreK) ||
+            (flip_leader[candidate] && int'(leader_flip_rank[candidate]) >= step * FlipK)) begin
+          reached[step] = 1'b1;
+        end
+      end
+    end
+    last_step = '0;
+    for (int unsigned step = 1; step < Steps; step++) begin
+      if (reached[step]) last_step = step_t'(step);
+    end
+  end
+
+  // Scale the crossing syndromes of each lane by the group
+  plm_syn_t  group_factor;
+  lane_syn_t column_delta;
+  lane_syn_t row_delta;
+
+  assign group_factor = PLM_GROUP_SYN[a_info_q.group];
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
+      column_delta[lane] = syn_scale(group_factor, ColumnBase[lane]);
+      row_delta[lane] = syn_scale(group_factor, RowBase[lane]);
+    end
+  end
+
+  info_t b_info_q;
+  ranked_t [Candidates-1:0] b_q;
+  lane_syn_t b_column_delta_q;
+  lane_syn_t b_row_delta_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      step_q <= '0;
       last_step_q <= '0;
+    end else if (b_free) begin
+      b_valid_q <= a_valid_q;
       step_q <= '0;
-    end else if (enable_o) begin
-      stage_valid_q <= dec_valid_i;
       last_step_q <= last_step;
-      step_q <= '0;
-    end else if (load) begin
+    end else if (emit) begin
       step_q <= step_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (enable_o) begin
-      stage_slot_q <= dec_info_i.slot;
-      stage_group_q <= dec_info_i.group;
-      stage_q <= derived;
-      stage_update_rank_q <= update_rank;
-      stage_flip_rank_q <= flip_rank;
-      stage_writeback_q <= derived_writeback;
+    if (b_free) begin
+      b_info_q <= a_info_q;
+      for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
+        b_q[candidate] <= ranked[candidate];
+      end
+      b_column_delta_q <= column_delta;
+      b_row_delta_q <= row_delta;
     end
   end
 
-  // Write back the decoded entries as the group leaves
-  assign writeback_o = enable_o && stage_valid_q;
-  assign writeback_slot_o = stage_slot_q;
-  assign writeback_group_o = stage_group_q;
-  assign writeback_data_o = stage_writeback_q;
+  // Scatter: pick the candidates of the current step
+  logic [Candidates-1:0] store_now;
+  logic [Candidates-1:0] flip_now;
+  logic [Candidates-1:0] row_part;
+  plm_pair_slot_t previous_slot;
+  plm_pair_slot_t next_slot;
+  logic [PLM_FLIP_BYTE_W-1:0] column_byte;
 
-  assign push_o = register_q;
-  assign flip_o = flip_q;
-  assign stage_valid_o = stage_valid_q;
-  assign register_empty_o = bank_busy == '0;
-  assign flips_empty_o = flip_busy == '0;
+  always_comb begin
+    for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
+      store_now[candidate] = b_q[candidate].valid && b_q[candidate].store_place.step == step_q;
+      flip_now[candidate]  = b_q[candidate].valid && b_q[candidate].flip_place.step == step_q;
+      row_part[candidate]  = b_q[candidate].part;
+    end
+  end
 
-  `PLM_ASSERT(FlipLanesFromZero, clk_i, rst_ni, $onehot0(flip_busy + 1'b1))
-  `PLM_ASSERT(HeldFlipsStay, clk_i, rst_ni, flip_busy != '0 && !flip_ready_i |=> $stable(flip_busy))
+  assign previous_slot = pair_slot_add(b_info_q.slot, RingBack);
+  assign next_slot = pair_slot_add(b_info_q.slot, RingStep);
+  assign column_byte = b_info_q.group >= plm_group_t'(HalfGroups) ?
+      PLM_FLIP_BYTE_W'(b_info_q.group - plm_group_t'(HalfGroups)) :
+      PLM_FLIP_BYTE_W'(b_info_q.group);
+
+  // Fill each store bank write port from the candidates of its rank
+  // Candidates of one position share their rank, so their fields are OR-ed and their lanes
+  // collected. The delta is formed from the lanes after the selection, which keeps the
+  // selection to five bits of each candidate.
+  plm_bank_op_t upd_d[PLM_STORE_BANKS][K];
+
+  always_comb begin
+    upd_d = '{default: '0};
+    for (int unsigned bank = 0; bank < PLM_STORE_BANKS; bank++) begin
+      for (int unsigned slot = 0; slot < StoreK; slot++) begin
+        logic [Candidates-1:0] hit;
+        logic [PLM_NDEC-1:0] lanes;
+        logic part;
+        plm_store_row_t row;
+        plm_syn_t value;
+        for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
+          hit[candidate] = store_now[candidate] &&
+              b_q[candidate].target[PLM_BANK_W-1:0] == PLM_BANK_W'(bank) &&
+              b_q[candidate].store_place.slot == slot_t'(slot);
+        end
+        for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
+          lanes[lane] = hit[lane*PLM_T_MAX+:PLM_T_MAX] != '0;
+        end
+        part = (hit & row_part) != '0;
+        row  = '0;
+        for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
+          if (hit[candidate]) begin
+            row = row | b_q[candidate].target[TargetW-1:PLM_BANK_W];
+          end
+        end
+        value = '0;
+        for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
+          if (lanes[lane]) begin
+            value = value ^ (part ? b_row_delta_q[lane] : b_column_delta_q[lane]);
+          end
+        end
+        upd_d[bank][slot].valid = hit != '0;
+        upd_d[bank][slot].key.slot = part ? next_slot : previous_slot;
+        upd_d[bank][slot].key.row = row;
+        upd_d[bank][slot].value = value;
+      end
+    end
+  end
+
+  // Fill each window bank write port from the candidates of its rank
+  // The bank fixes the low half-row bits of every entry it can hold, so only the upper target
+  // bits of a column-part entry and the byte of a row-part entry are selected. Row-part flips
+  // reach bank b from lane (b / 2) mod 8 only.
+  plm_flip_entry_t flip_d[PLM_FLIP_BANKS][K];
+
+  always_comb begin
+    flip_d = '{default: '0};
+    for (int unsigned bank = 0; bank < PLM_FLIP_BANKS; bank++) begin
+      for (int unsigned slot = 0; slot < FlipK; slot++) begin
+        logic [Candidates-1:0] hit;
+        logic [PLM_NDEC-1:0] lanes;
+        logic [PLM_WM_BANK_W-1:0] bank_bits;
+        int unsigned row_lane;
+        logic is_row;
+        logic [TargetW-5:0] column_upper;
+        logic [PLM_FLIP_BYTE_W-1:0] byte_index;
+        logic [$clog2(PLM_FLIP_MASK_W)-1:0] bit_index;
+        bank_bits = PLM_WM_BANK_W'(bank);
+        row_lane  = (bank / 2) % PLM_NDEC;
+        for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
+          hit[candidate] = flip_now[candidate] &&
+              b_q[candidate].flip_bank == bank_bits &&
+              b_q[candidate].flip_place.slot == slot_t'(slot);
+        end
+        for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
+          lanes[lane] = hit[lane*PLM_T_MAX+:PLM_T_MAX] != '0;
+        end
+        column_upper = '0;
+        for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
+          if (hit[candidate] && !row_part[candidate]) begin
+            column_upper = column_upper | b_q[candidate].target[TargetW-1:4];
+          end
+        end
+        is_row = 1'b0;
+        byte_index = '0;
+        bit_index = '0;
+        for (int unsigned index = 0; index < PLM_T_MAX; index++) begin
+          if (hit[row_lane*PLM_T_MAX+index] && row_part[row_lane*PLM_T_MAX+index]) begin
+            is_row = 1'b1;
+            byte_index = byte_index | b_q[row_lane*PLM_T_MAX+index].row_byte;
+            bit_index = bit_index | b_q[row_lane*PLM_T_MAX+index].target[2:0];
+          end
+        end
+        flip_d[bank][slot].valid = hit != '0;
+        if (is_row) begin
+          flip_d[bank][slot].block = b_info_q.newer_block;
+          flip_d[bank][slot].halfrow = {b_info_q.group, bank_bits[3:1], bank_bits[0]};
+          flip_d[bank][slot].byte_index = byte_index;
+          flip_d[bank][slot].mask = PLM_FLIP_MASK_W'(1) << bit_index;
+        end else begin
+          flip_d[bank][slot].block = b_info_q.older_block;
+          flip_d[bank][slot].halfrow = {
+            column_upper, bank_bits[4] ^ b_info_q.older_block[0], bank_bits[3:1], bank_bits[0]
+          };
+          flip_d[bank][slot].byte_index = column_byte;
+          flip_d[bank][slot].mask = lanes;
+        end
+      end
+    end
+  end
+
+  // Register the write ports, empty while held
+  logic [PLM_STORE_BANKS-1:0][K-1:0] upd_valid_q;
+  plm_store_key_t [PLM_STORE_BANKS-1:0][K-1:0] upd_key_q;
+  plm_syn_t [PLM_STORE_BANKS-1:0][K-1:0] upd_value_q;
+  logic [PLM_FLIP_BANKS-1:0][K-1:0] flip_valid_q;
+  plm_block_slot_t [PLM_FLIP_BANKS-1:0][K-1:0] flip_block_q;
+  logic [PLM_FLIP_BANKS-1:0][K-1:0][PLM_HALFROW_W-1:0] flip_halfrow_q;
+  logic [PLM_FLIP_BANKS-1:0][K-1:0][PLM_FLIP_BYTE_W-1:0] flip_byte_q;
+  logic [PLM_FLIP_BANKS-1:0][K-1:0][PLM_FLIP_MASK_W-1:0] flip_mask_q;
+  logic retire_q;
+  logic extra_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upd_valid_q <= '0;
+      flip_valid_q <= '0;
+      retire_q <= 1'b0;
+      extra_q <= 1'b0;
+    end else begin
+      for (int unsigned bank = 0; bank < PLM_STORE_BANKS; bank++) begin
+        for (int unsigned slot = 0; slot < K; slot++) begin
+          upd_valid_q[bank][slot] <= emit && upd_d[bank][slot].valid;
+        end
+      end
+      for (int unsigned bank = 0; bank < PLM_FLIP_BANKS; bank++) begin
+        for (int unsigned slot = 0; slot < K; slot++) begin
+          flip_valid_q[bank][slot] <= emit && flip_d[bank][slot].valid;
+        end
+      end
+      retire_q <= emit && b_last;
+      extra_q  <= emit && step_q != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned bank = 0; bank < PLM_STORE_BANKS; bank++) begin
+      for (int unsigned slot = 0; slot < K; slot++) begin
+        upd_key_q[bank][slot]   <= upd_d[bank][slot].key;
+        upd_value_q[bank][slot] <= upd_d[bank][slot].value;
+      end
+    end
+    for (int unsigned bank = 0; bank < PLM_FLIP_BANKS; bank++) begin
+      for (int unsigned slot = 0; slot < K; slot++) begin
+        flip_block_q[bank][slot]   <= flip_d[bank][slot].block;
+        flip_halfrow_q[bank][slot] <= flip_d[bank][slot].halfrow;
+        flip_byte_q[bank][slot]    <= flip_d[bank][slot].byte_index;
+        flip_mask_q[bank][slot]    <= flip_d[bank][slot].mask;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < PLM_STORE_BANKS; bank++) begin
+      for (int unsigned slot = 0; slot < K; slot++) begin
+        upd_o[bank][slot].valid = upd_valid_q[bank][slot];
+        upd_o[bank][slot].key   = upd_key_q[bank][slot];
+        upd_o[bank][slot].value = upd_value_q[bank][slot];
+      end
+    end
+    for (int unsigned bank = 0; bank < PLM_FLIP_BANKS; bank++) begin
+      for (int unsigned slot = 0; slot < K; slot++) begin
+        flip_o[bank][slot].valid      = flip_valid_q[bank][slot];
+        flip_o[bank][slot].block      = flip_block_q[bank][slot];
+        flip_o[bank][slot].halfrow    = flip_halfrow_q[bank][slot];
+        flip_o[bank][slot].byte_index = flip_byte_q[bank][slot];
+        flip_o[bank][slot].mask       = flip_mask_q[bank][slot];
+      end
+    end
+  end
+
+  assign retire_o = retire_q;
+  assign extra_o  = extra_q;
+  assign hold_o   = hold_q && b_valid_q;
+
+  // Hold on any low room flag, sampled into one register
+  // A write presented in cycle y was loaded while hold_q was low in cycle y-1, so every flag
+  // was high in cycle y-2, when its bank had at least PLM_ROOM_MARK free entries. Between that
+  // flag and the write the bank takes only the writes of cycles y-2, y-1 and y, at most 3 K,
+  // so PLM_ROUTE_INFLIGHT of 3 covers this pipeline.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b1;
+    end else begin
+      hold_q <= upd_room_i != '1 || flip_room_i != '1;
+    end
+  end
+
+  // Count the groups not yet retired
+  logic [PLM_ROUTER_FIFO_W-1:0] backlog_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backlog_q <= '0;
+    end else begin
+      backlog_q <= backlog_q + PLM_ROUTER_FIFO_W'(dec_valid_i) - PLM_ROUTER_FIFO_W'(emit && b_last);
+    end
+  end
+
+  assign backlog_o = backlog_q;
+
+`ifndef SYNTHESIS
+  // Count the writes to each bank since its flag was last seen high
+  int unsigned upd_since_q[PLM_STORE_BANKS];
+  int unsigned flip_since_q[PLM_FLIP_BANKS];
+  int unsigned upd_since[PLM_STORE_BANKS];
+  int unsigned flip_since[PLM_FLIP_BANKS];
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < PLM_STORE_BANKS; bank++) begin
+      upd_since[bank] = upd_room_i[bank] ? 0 : upd_since_q[bank];
+      upd_since[bank] = upd_since[bank] + $countones(upd_valid_q[bank]);
+    end
+    for (int unsigned bank = 0; bank < PLM_FLIP_BANKS; bank++) begin
+      flip_since[bank] = flip_room_i[bank] ? 0 : flip_since_q[bank];
+      flip_since[bank] = flip_since[bank] + $countones(flip_valid_q[bank]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upd_since_q  <= '{default: 0};
+      flip_since_q <= '{default: 0};
+    end else begin
+      upd_since_q  <= upd_since;
+      flip_since_q <= flip_since;
+    end
+  end
+
+  for (genvar bank = 0; bank < PLM_STORE_BANKS; bank++) begin : g_upd_mark
+    `PLM_ASSERT(UpdWithinMark, clk_i, rst_ni, upd_since[bank] <= PLM_ROOM_MARK)
+  end
+
+  for (genvar bank = 0; bank < PLM_FLIP_BANKS; bank++) begin : g_flip_mark
+    `PLM_ASSERT(FlipWithinMark, clk_i, rst_ni, flip_since[bank] <= PLM_ROOM_MARK)
+    for (genvar slot = 0; slot < K; slot++) begin : g_slot
+      `PLM_ASSERT(FlipInOwnBank, clk_i, rst_ni,
+                  flip_o[bank][slot].valid |-> plm_wm_bank(
+                      flip_o[bank][slot].block[0], flip_o[bank][slot].halfrow
+                  ) == PLM_WM_BANK_W'(bank))
+    end
+  end
+`endif
+
+  `PLM_ASSERT(FifoNeverFull, clk_i, rst_ni,
+              dec_valid_i |-> fifo_count_q < PLM_ROUTER_FIFO_W'(Depth))
   `PLM_ASSERT(T3FourthEmpty, clk_i, rst_ni, dec_valid_i |-> t3_fourth == '0)
-  `PLM_ASSERT(StepInRange, clk_i, rst_ni, step_q <= last_step_q)
+  `PLM_ASSERT(PositionsFromFirst, clk_i, rst_ni, dec_valid_i |-> count_differs == '0)
+  `PLM_ASSERT(LanePositionsDiffer, clk_i, rst_ni, dec_valid_i |-> lane_repeats == '0)
+  `PLM_ASSERT(StepInRange, clk_i, rst_ni, b_valid_q |-> step_q <= last_step_q)
+  `PLM_ASSERT(
+      BacklogCountsStages, clk_i, rst_ni,
+      backlog_q == fifo_count_q + PLM_ROUTER_FIFO_W'(a_valid_q) + PLM_ROUTER_FIFO_W'(b_valid_q))
   `PLM_ASSERT_INIT(BankOfEitherPart, PLM_N % PLM_STORE_BANKS == 0)
   `PLM_ASSERT_INIT(GroupInOneHalf, PLM_HALF_BITS % PLM_NDEC == 0)
   `PLM_ASSERT_INIT(PartsInOtherSlots, PLM_PAIR_SLOTS > 2)
-  `PLM_ASSERT_INIT(RouterSlotsFit, Slots <= Candidates && FLIP_LANES <= Candidates)
-  `PLM_ASSERT_INIT(FlipLanesPowerOfTwo, FLIP_LANES == (1 << LaneW))
+  `PLM_ASSERT_INIT(PortsInRange, StoreK <= K && FlipK <= K && FewestK >= 1)
+  `PLM_ASSERT_INIT(MarkCoversPipeline, PLM_ROOM_MARK >= 3 * MostK)
+  `PLM_ASSERT_INIT(BacklogFits, Depth + 2 < (1 << PLM_ROUTER_FIFO_W))
 
 endmodule
