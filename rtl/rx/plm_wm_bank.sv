@@ -3,90 +3,117 @@
 `include "plm_assert.svh"
 
 module plm_wm_bank
+  import plm_pkg::*;
   import plm_wm_pkg::*;
-#(
-    parameter int unsigned LANES = 8
-) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  logic                                    arrive_write_i,
-    input  plm_wm_addr_t                            arrive_addr_i,
-    input  plm_wm_half_t                            arrive_data_i,
-    input  logic                                    read_i,
-    input  plm_wm_addr_t                            read_addr_i,
-    output plm_wm_half_t                            read_data_o,
-    input  logic         [               LANES-1:0] flip_valid_i,
-    input  plm_wm_flip_t                            flip_i           [LANES],
-    output logic         [               LANES-1:0] flip_merged_o,
-    output logic         [PLM_WM_QUEUE_COUNT_W-1:0] queue_count_o,
-    output logic                                    flip_pop_o,
-    output plm_wm_addr_t                            flip_pop_addr_o,
-    output logic                                    flip_write_o,
-    output plm_wm_slot_t                            flip_write_slot_o,
-    output plm_wm_addr_t                            flip_write_addr_o,
-    output logic         [      PLM_WM_COUNT_W-1:0] corr_ones_o,
-    output logic         [      PLM_WM_COUNT_W-1:0] corr_zeros_o
+  import plm_rx_decode_pkg::*;
+(
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  arrive_write_i,
+    input  plm_wm_addr_t                          arrive_addr_i,
+    input  plm_wm_half_t                          arrive_data_i,
+    input  logic                                  read_i,
+    input  plm_wm_addr_t                          read_addr_i,
+    output plm_wm_half_t                          read_data_o,
+    input  plm_flip_entry_t                       flip_i        [PLM_ROUTE_K],
+    output logic                                  room_o,
+    output logic            [PLM_BLOCK_SLOTS-1:0] pending_o,
+    output logic            [ PLM_WM_COUNT_W-1:0] corr_ones_o,
+    output logic            [ PLM_WM_COUNT_W-1:0] corr_zeros_o
 );
 
   localparam int unsigned Ops = PLM_WM_RMW_OPS;
-  localparam int unsigned OpPtrW = $clog2(Ops);
-  localparam int unsigned PadW = PLM_WM_RAM_WIDTH - PLM_WM_HALF_BITS;
+  localparam int unsigned OpW = $clog2(Ops);
+  localparam int unsigned Fold = PLM_WM_FOLD;
+  localparam int unsigned FoldW = PLM_WM_FOLD_W;
+  localparam int unsigned Slots = PLM_BLOCK_SLOTS;
+  localparam int unsigned SlotCountW = $clog2(PLM_FLIP_FIFO_DEPTH + Ops + 1);
+  localparam int unsigned RamW = PLM_WM_RAM_WIDTH;
+  localparam int unsigned PadW = RamW - PLM_WM_HALF_BITS;
+  localparam int unsigned FlipsW = $clog2(Fold * PLM_WM_MASK_W + 1);
 
-  logic head_valid;
-  plm_wm_flip_t head;
-  logic pop;
+  // Address the incoming flips within the bank
+  logic [PLM_ROUTE_K-1:0] push_valid;
+  plm_wm_entry_t push_entry[PLM_ROUTE_K];
 
-  logic [Ops-1:0] op_valid_q;
-  logic [Ops-1:0] op_full_q;
-  plm_wm_slot_t op_slot_q[Ops];
-  plm_wm_addr_t op_addr_q[Ops];
-  plm_wm_half_t op_bits_q[Ops];
-  logic [OpPtrW-1:0] op_head_q;
-  logic [OpPtrW-1:0] op_tail_q;
-  logic capture_q;
-  logic [OpPtrW-1:0] capture_index_q;
-
-  logic ram_enable;
-  logic ram_write;
-  plm_wm_addr_t ram_addr;
-  logic [PLM_WM_RAM_WIDTH-1:0] ram_write_data;
-  logic [PLM_WM_RAM_WIDTH-1:0] ram_read_data;
-
-  plm_wm_flip_queue #(
-      .LANES(LANES)
-  ) u_queue (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .lane_valid_i (flip_valid_i),
-      .lane_flip_i  (flip_i),
-      .lane_merged_o(flip_merged_o),
-      .head_valid_o (head_valid),
-      .head_o       (head),
-      .pop_i        (pop),
-      .count_o      (queue_count_o)
-  );
-
-  // Schedule the read-modify-write around arrival and read lanes
-  logic busy;
-  logic head_full;
-  logic hazard;
-  logic write_back;
-
-  assign busy = arrive_write_i || read_i;
-  assign head_full = op_valid_q[op_head_q] && op_full_q[op_head_q];
-
-  // Hold a queued address back while an older update of it is in flight
   always_comb begin
-    hazard = 1'b0;
-    for (int op = 0; op < Ops; op++) begin
-      if (op_valid_q[op] && op_addr_q[op] == head.addr) hazard = 1'b1;
+    for (int port = 0; port < PLM_ROUTE_K; port++) begin
+      push_valid[port] = flip_i[port].valid;
+      push_entry[port].addr = plm_wm_addr(flip_i[port].block, flip_i[port].halfrow);
+      push_entry[port].byte_index = flip_i[port].byte_index;
+      push_entry[port].mask = flip_i[port].mask;
     end
   end
 
-  assign write_back = !busy && head_full;
-  assign pop = !busy && !head_full && head_valid && !op_valid_q[op_tail_q] && !hazard;
+  logic [Fold-1:0] head_valid;
+  plm_wm_entry_t head[Fold];
+  logic [FoldW-1:0] pop;
 
-  // Track operations in flight
+  plm_wm_flip_queue u_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(push_valid),
+      .push_entry_i(push_entry),
+      .room_o      (room_o),
+      .head_valid_o(head_valid),
+      .head_o      (head),
+      .pop_i       (pop)
+  );
+
+  // Open read-modify-write operations, oldest at op_head_q
+  // An operation keeps the entries it took until its read data is captured,
+  // and the corrected half-row from then on.
+  logic [Ops-1:0] op_valid_q;
+  logic [Ops-1:0] op_full_q;
+  plm_wm_addr_t op_addr_q[Ops];
+  logic [Ops-1:0][Fold-1:0] op_take_q;
+  plm_wm_entry_t op_entry_q[Ops][Fold];
+  plm_wm_half_t op_bits_q[Ops];
+  logic [OpW-1:0] op_head_q;
+  logic [OpW-1:0] op_tail_q;
+  logic capture_q;
+  logic [OpW-1:0] capture_index_q;
+
+  // Give the port to arrival, then delivery, then the oldest captured operation
+  logic busy;
+  logic write_back;
+
+  assign busy = arrive_write_i || read_i;
+  assign write_back = !busy && op_valid_q[op_head_q] && op_full_q[op_head_q];
+
+  // Hold the head back while its half-row is open
+  logic hit_any;
+
+  always_comb begin
+    hit_any = 1'b0;
+    for (int op = 0; op < Ops; op++) begin
+      if (head_valid[0] && op_valid_q[op] && op_addr_q[op] == head[0].addr) hit_any = 1'b1;
+    end
+  end
+
+  // Open an operation in a free port cycle
+  logic start;
+
+  assign start = !busy && !write_back && head_valid[0] && !hit_any && !op_valid_q[op_tail_q];
+
+  // Take the run of entries behind the head that name the same half-row
+  logic [ Fold-1:0] run;
+  logic [FoldW-1:0] run_count;
+
+  always_comb begin
+    logic same;
+    same = 1'b1;
+    run_count = '0;
+    for (int index = 0; index < Fold; index++) begin
+      if (index > 0) same = same && head_valid[index] && head[index].addr == head[0].addr;
+      run[index] = same;
+      run_count  = run_count + FoldW'(same);
+    end
+  end
+
+  assign pop = start ? run_count : '0;
+
+  // Track the operations
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       op_valid_q <= '0;
@@ -96,7 +123,7 @@ module plm_wm_bank
       capture_q <= 1'b0;
       capture_index_q <= '0;
     end else begin
-      if (pop) begin
+      if (start) begin
         op_valid_q[op_tail_q] <= 1'b1;
         op_full_q[op_tail_q] <= 1'b0;
         op_tail_q <= op_tail_q + 1'b1;
@@ -106,94 +133,62 @@ module plm_wm_bank
         op_valid_q[op_head_q] <= 1'b0;
         op_head_q <= op_head_q + 1'b1;
       end
-      capture_q <= pop;
+      capture_q <= start;
       capture_index_q <= op_tail_q;
     end
   end
 
-  // Load the mask, then fold in the read data
   always_ff @(posedge clk_i) begin
-    if (pop) begin
-      op_slot_q[op_tail_q] <= head.slot;
-      op_addr_q[op_tail_q] <= head.addr;
-      op_bits_q[op_tail_q] <= head.mask;
-    end
-    if (capture_q) begin
-      op_bits_q[capture_index_q] <= op_bits_q[capture_index_q] ^
-          ram_read_data[PLM_WM_HALF_BITS-1:0];
+    if (start) begin
+      op_addr_q[op_tail_q]  <= head[0].addr;
+      op_take_q[op_tail_q]  <= run;
+      op_entry_q[op_tail_q] <= head;
     end
   end
 
-  // Count corrected bits by their value before the flip
-  // The capture cycle already carries the macro read, so only 16-bit slices
-  // are counted there and the slices are summed a cycle later.
-  localparam int unsigned SliceBits = 16;
-  localparam int unsigned Slices = PLM_WM_HALF_BITS / SliceBits;
-  localparam int unsigned SliceW = $clog2(SliceBits + 1);
+  // Spread the taken entries over the half-row being captured
+  logic [RamW-1:0] ram_read_data;
+  plm_wm_half_t read_bits;
+  plm_wm_half_t capture_mask;
+  logic [FlipsW-1:0] capture_events;
 
-  plm_wm_half_t old_bits;
-  logic [Slices-1:0][SliceW-1:0] ones_slice_d;
-  logic [Slices-1:0][SliceW-1:0] zeros_slice_d;
-  logic [Slices-1:0][SliceW-1:0] ones_slice_q;
-  logic [Slices-1:0][SliceW-1:0] zeros_slice_q;
-  logic slices_valid_q;
-  logic [PLM_WM_COUNT_W-1:0] ones_sum;
-  logic [PLM_WM_COUNT_W-1:0] zeros_sum;
-  logic [PLM_WM_COUNT_W-1:0] ones_q;
-  logic [PLM_WM_COUNT_W-1:0] zeros_q;
-
-  assign old_bits = ram_read_data[PLM_WM_HALF_BITS-1:0];
+  assign read_bits = ram_read_data[PLM_WM_HALF_BITS-1:0];
 
   always_comb begin
-    for (int slice = 0; slice < Slices; slice++) begin
-      ones_slice_d[slice]  = '0;
-      zeros_slice_d[slice] = '0;
-      for (int bit_index = 0; bit_index < SliceBits; bit_index++) begin
-        ones_slice_d[slice] = ones_slice_d[slice] + SliceW'(
-            op_bits_q[capture_index_q][slice*SliceBits+bit_index] &&
-            old_bits[slice*SliceBits+bit_index]);
-        zeros_slice_d[slice] = zeros_slice_d[slice] + SliceW'(
-            op_bits_q[capture_index_q][slice*SliceBits+bit_index] &&
-            !old_bits[slice*SliceBits+bit_index]);
+    capture_mask   = '0;
+    capture_events = '0;
+    for (int index = 0; index < Fold; index++) begin
+      for (int byte_index = 0; byte_index < PLM_WM_BYTES; byte_index++) begin
+        if (op_take_q[capture_index_q][index] &&
+            op_entry_q[capture_index_q][index].byte_index == PLM_WM_BYTE_W'(byte_index)) begin
+          capture_mask[byte_index*PLM_WM_MASK_W+:PLM_WM_MASK_W] ^=
+              op_entry_q[capture_index_q][index].mask;
+        end
       end
-    end
-    ones_sum  = '0;
-    zeros_sum = '0;
-    for (int slice = 0; slice < Slices; slice++) begin
-      ones_sum  = ones_sum + PLM_WM_COUNT_W'(ones_slice_q[slice]);
-      zeros_sum = zeros_sum + PLM_WM_COUNT_W'(zeros_slice_q[slice]);
+      if (op_take_q[capture_index_q][index]) begin
+        capture_events = capture_events +
+            FlipsW'($countones(op_entry_q[capture_index_q][index].mask));
+      end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slices_valid_q <= 1'b0;
-      ones_slice_q <= '0;
-      zeros_slice_q <= '0;
-      ones_q <= '0;
-      zeros_q <= '0;
-    end else begin
-      slices_valid_q <= capture_q;
-      if (capture_q) begin
-        ones_slice_q  <= ones_slice_d;
-        zeros_slice_q <= zeros_slice_d;
-      end
-      ones_q  <= slices_valid_q ? ones_sum : '0;
-      zeros_q <= slices_valid_q ? zeros_sum : '0;
-    end
+  always_ff @(posedge clk_i) begin
+    if (capture_q) op_bits_q[capture_index_q] <= read_bits ^ capture_mask;
   end
 
-  assign corr_ones_o  = ones_q;
-  assign corr_zeros_o = zeros_q;
+  // Drive the port
+  logic ram_enable;
+  logic ram_write;
+  plm_wm_addr_t ram_addr;
+  logic [RamW-1:0] ram_write_data;
 
-  // Drive the port, arrival first
   always_comb begin
-    ram_enable = arrive_write_i || read_i || write_back || pop;
+    ram_enable = arrive_write_i || read_i || write_back || start;
     ram_write  = arrive_write_i || write_back;
     if (arrive_write_i) ram_addr = arrive_addr_i;
     else if (read_i) ram_addr = read_addr_i;
     else if (write_back) ram_addr = op_addr_q[op_head_q];
-    else ram_addr = head.addr;
+    else ram_addr = head[0].addr;
     if (arrive_write_i) ram_write_data = {PadW'(0), arrive_data_i};
     else ram_write_data = {PadW'(0), op_bits_q[op_head_q]};
   end
@@ -210,24 +205,165 @@ module plm_wm_bank
       .read_data_o (ram_read_data)
   );
 
-  assign read_data_o = ram_read_data[PLM_WM_HALF_BITS-1:0];
+  assign read_data_o = read_bits;
 
   logic unused_pad;
-  assign unused_pad = ^ram_read_data[PLM_WM_RAM_WIDTH-1:PLM_WM_HALF_BITS];
-  assign flip_pop_o = pop;
-  assign flip_pop_addr_o = head.addr;
-  assign flip_write_o = write_back;
-  assign flip_write_slot_o = op_slot_q[op_head_q];
-  assign flip_write_addr_o = op_addr_q[op_head_q];
+  assign unused_pad = ^ram_read_data[RamW-1:PLM_WM_HALF_BITS];
 
-  // Port and pipeline invariants
+  // Count corrected bits by their value before the flip
+  // A bit flipped twice by the taken entries is missing from the net mask, so half the
+  // difference between the flipped bits and the net mask is added to both counts.
+  localparam int unsigned SliceBits = 16;
+  localparam int unsigned Slices = PLM_WM_HALF_BITS / SliceBits;
+  localparam int unsigned SliceW = $clog2(SliceBits + 1);
+
+  logic [Slices-1:0][SliceW-1:0] ones_slice_d;
+  logic [Slices-1:0][SliceW-1:0] net_slice_d;
+  logic [Slices-1:0][SliceW-1:0] ones_slice_q;
+  logic [Slices-1:0][SliceW-1:0] net_slice_q;
+  logic [FlipsW-1:0] slice_events_q;
+  logic slices_valid_q;
+  logic [PLM_WM_COUNT_W-1:0] ones_sum;
+  logic [PLM_WM_COUNT_W-1:0] net_sum;
+  logic [PLM_WM_COUNT_W-1:0] ones_net_q;
+  logic [PLM_WM_COUNT_W-1:0] net_q;
+  logic [FlipsW-1:0] net_events_q;
+  logic net_valid_q;
+  logic [FlipsW-1:0] repeated;
+  logic [PLM_WM_COUNT_W-1:0] ones_q;
+  logic [PLM_WM_COUNT_W-1:0] zeros_q;
+
+  always_comb begin
+    for (int slice = 0; slice < Slices; slice++) begin
+      ones_slice_d[slice] = '0;
+      net_slice_d[slice]  = '0;
+      for (int bit_index = 0; bit_index < SliceBits; bit_index++) begin
+        ones_slice_d[slice] = ones_slice_d[slice] + SliceW'(
+            capture_mask[slice*SliceBits+bit_index] && read_bits[slice*SliceBits+bit_index]);
+        net_slice_d[slice] = net_slice_d[slice] + SliceW'(capture_mask[slice*SliceBits+bit_index]);
+      end
+    end
+    ones_sum = '0;
+    net_sum  = '0;
+    for (int slice = 0; slice < Slices; slice++) begin
+      ones_sum = ones_sum + PLM_WM_COUNT_W'(ones_slice_q[slice]);
+      net_sum  = net_sum + PLM_WM_COUNT_W'(net_slice_q[slice]);
+    end
+    repeated = (net_events_q - FlipsW'(net_q)) >> 1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slices_valid_q <= 1'b0;
+      ones_slice_q <= '0;
+      net_slice_q <= '0;
+      slice_events_q <= '0;
+      net_valid_q <= 1'b0;
+      ones_net_q <= '0;
+      net_q <= '0;
+      net_events_q <= '0;
+      ones_q <= '0;
+      zeros_q <= '0;
+    end else begin
+      slices_valid_q <= capture_q;
+      if (capture_q) begin
+        ones_slice_q   <= ones_slice_d;
+        net_slice_q    <= net_slice_d;
+        slice_events_q <= capture_events;
+      end
+      net_valid_q <= slices_valid_q;
+      if (slices_valid_q) begin
+        ones_net_q   <= ones_sum;
+        net_q        <= net_sum;
+        net_events_q <= slice_events_q;
+      end
+      ones_q  <= net_valid_q ? ones_net_q + PLM_WM_COUNT_W'(repeated) : '0;
+      zeros_q <= net_valid_q ? net_q - ones_net_q + PLM_WM_COUNT_W'(repeated) : '0;
+    end
+  end
+
+  assign corr_ones_o  = ones_q;
+  assign corr_zeros_o = zeros_q;
+
+  // Count queued entries and open operations per block slot
+  logic [Slots-1:0][SlotCountW-1:0] slot_count_q;
+  logic [Slots-1:0][SlotCountW-1:0] slot_count_d;
+  plm_wm_slot_t head_slot;
+  plm_wm_slot_t write_slot;
+
+  assign head_slot  = plm_wm_addr_slot(head[0].addr);
+  assign write_slot = plm_wm_addr_slot(op_addr_q[op_head_q]);
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      slot_count_d[slot] = slot_count_q[slot];
+      for (int port = 0; port < PLM_ROUTE_K; port++) begin
+        slot_count_d[slot] = slot_count_d[slot] + SlotCountW'(push_valid[port] &&
+            flip_i[port].block == PLM_WM_SLOT_W'(slot));
+      end
+      if (start && head_slot == PLM_WM_SLOT_W'(slot)) begin
+        slot_count_d[slot] = slot_count_d[slot] - SlotCountW'(run_count) + 1'b1;
+      end
+      if (write_back && write_slot == PLM_WM_SLOT_W'(slot)) begin
+        slot_count_d[slot] = slot_count_d[slot] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) slot_count_q <= '0;
+    else slot_count_q <= slot_count_d;
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) pending_o[slot] = slot_count_q[slot] != '0;
+  end
+
+  // Port and operation rules
+  logic op_distinct;
+
+  always_comb begin
+    op_distinct = 1'b1;
+    for (int op = 1; op < Ops; op++) begin
+      if (op_valid_q[0] && op_valid_q[op] && op_addr_q[0] == op_addr_q[op]) op_distinct = 1'b0;
+    end
+  end
+
   `PLM_ASSERT(OneRequester, clk_i, rst_ni, !(arrive_write_i && read_i))
-  `PLM_ASSERT(PopIntoFreeOp, clk_i, rst_ni, pop |-> !op_valid_q[op_tail_q])
+  `PLM_ASSERT(OnePortUser, clk_i, rst_ni, $onehot0({arrive_write_i, read_i, write_back, start}))
+  `PLM_ASSERT(StartIntoFreeOp, clk_i, rst_ni, start |-> !op_valid_q[op_tail_q])
   `PLM_ASSERT(CaptureReading, clk_i, rst_ni,
               capture_q |-> op_valid_q[capture_index_q] && !op_full_q[capture_index_q])
   `PLM_ASSERT(WriteAfterCapture, clk_i, rst_ni, write_back |-> op_full_q[op_head_q])
-  `PLM_ASSERT(OpsDistinct, clk_i, rst_ni, &op_valid_q |-> op_addr_q[0] != op_addr_q[Ops-1])
+  `PLM_ASSERT(OpsDistinct, clk_i, rst_ni, op_distinct)
+
+`ifndef SYNTHESIS
+  // Recount the slots from the FIFO contents and the open operations
+  logic [Slots-1:0][SlotCountW-1:0] slot_scan;
+
+  always_comb begin
+    int unsigned place;
+    place = 0;
+    slot_scan = '0;
+    for (int index = 0; index < PLM_FLIP_FIFO_DEPTH; index++) begin
+      if (32'(index) < 32'(u_queue.count_q)) begin
+        place = (32'(u_queue.head_q) + index) % PLM_FLIP_FIFO_DEPTH;
+        slot_scan[plm_wm_addr_slot(u_queue.entry_q[place/Fold][place%Fold].addr)] += 1'b1;
+      end
+    end
+    for (int op = 0; op < Ops; op++) begin
+      if (op_valid_q[op]) slot_scan[plm_wm_addr_slot(op_addr_q[op])] += 1'b1;
+    end
+  end
+
+  `PLM_ASSERT(SlotCountMatches, clk_i, rst_ni, slot_scan == slot_count_q)
+`endif
+
   `PLM_ASSERT_INIT(TwoOps, Ops == 2)
+  `PLM_ASSERT_INIT(RunFitsHalfRow, Fold * PLM_WM_MASK_W < (1 << PLM_WM_COUNT_W))
   `PLM_ASSERT_INIT(SlicesCoverHalfRow, Slices * SliceBits == PLM_WM_HALF_BITS)
+  `PLM_ASSERT_INIT(
+      EntryWidths,
+      PLM_BLOCK_SLOT_W == PLM_WM_SLOT_W && PLM_HALFROW_W == PLM_WM_HALFROW_W && PLM_FLIP_BYTE_W == PLM_WM_BYTE_W && PLM_FLIP_MASK_W == PLM_WM_MASK_W)
 
 endmodule

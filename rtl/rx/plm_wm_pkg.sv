@@ -19,13 +19,17 @@ package plm_wm_pkg;
   localparam int unsigned PLM_WM_ADDR_W = $clog2(PLM_WM_RAM_DEPTH);
   localparam int unsigned PLM_WM_SLOT_WORDS = PLM_WM_HALFROWS / PLM_WM_BANKS;
 
-  // Flip queues
-  localparam int unsigned PLM_WM_QUEUE_DEPTH = 16;
-  localparam int unsigned PLM_WM_QUEUE_PTR_W = $clog2(PLM_WM_QUEUE_DEPTH);
-  localparam int unsigned PLM_WM_QUEUE_COUNT_W = $clog2(PLM_WM_QUEUE_DEPTH + 1);
+  // Flip bytes of a half-row
+  localparam int unsigned PLM_WM_MASK_W = 8;
+  localparam int unsigned PLM_WM_BYTES = PLM_WM_HALF_BITS / PLM_WM_MASK_W;
+  localparam int unsigned PLM_WM_BYTE_W = $clog2(PLM_WM_BYTES);
+
+  // Read-modify-write operations a bank keeps open, and the FIFO entries next
+  // to the head that one operation can take. The FIFO is interleaved over as
+  // many ways as an operation takes entries.
   localparam int unsigned PLM_WM_RMW_OPS = 2;
-  localparam int unsigned PLM_WM_PENDING_MAX = PLM_WM_BANKS * (PLM_WM_QUEUE_DEPTH + PLM_WM_RMW_OPS);
-  localparam int unsigned PLM_WM_PENDING_W = $clog2(PLM_WM_PENDING_MAX + 1);
+  localparam int unsigned PLM_WM_FOLD = 4;
+  localparam int unsigned PLM_WM_FOLD_W = $clog2(PLM_WM_FOLD + 1);
 
   // Cycles from a read request to its data on read_data_o
   localparam int unsigned PLM_WM_READ_LATENCY = 3;
@@ -39,13 +43,15 @@ package plm_wm_pkg;
   typedef logic [PLM_WM_BANK_W-1:0] plm_wm_bank_t;
   typedef logic [PLM_WM_ADDR_W-1:0] plm_wm_addr_t;
   typedef logic [PLM_WM_HALF_BITS-1:0] plm_wm_half_t;
+  typedef logic [PLM_WM_BYTE_W-1:0] plm_wm_byte_t;
+  typedef logic [PLM_WM_MASK_W-1:0] plm_wm_mask_t;
 
-  // Queued correction of one half-row
+  // Queued flip of one byte of one half-row, addressed within its bank
   typedef struct packed {
-    plm_wm_slot_t slot;
     plm_wm_addr_t addr;
-    plm_wm_half_t mask;
-  } plm_wm_flip_t;
+    plm_wm_byte_t byte_index;
+    plm_wm_mask_t mask;
+  } plm_wm_entry_t;
 
   // Bank of half-row w in slot s is (w + 16 * (s mod 2)) mod 32
   function automatic plm_wm_bank_t plm_wm_bank(logic slot_odd, plm_wm_halfrow_t halfrow);
@@ -61,6 +67,16 @@ package plm_wm_pkg;
     return base + plm_wm_addr_t'(halfrow >> PLM_WM_BANK_W);
   endfunction
 
+  // Slot of a bank address, the inverse of plm_wm_addr
+  function automatic plm_wm_slot_t plm_wm_addr_slot(plm_wm_addr_t addr);
+    plm_wm_slot_t slot;
+    slot = '0;
+    for (int step = 1; step < PLM_BLOCK_SLOTS; step++) begin
+      if (32'(addr) >= step * PLM_WM_SLOT_WORDS) slot = PLM_WM_SLOT_W'(step);
+    end
+    return slot;
+  endfunction
+
   // Arrival half-row on its way to a bank
   typedef struct packed {
     plm_wm_bank_t bank;
@@ -73,11 +89,5 @@ package plm_wm_pkg;
     plm_wm_bank_t bank;
     plm_wm_addr_t addr;
   } plm_wm_read_t;
-
-  // Flip after merging the lanes of one cycle
-  typedef struct packed {
-    plm_wm_bank_t bank;
-    plm_wm_flip_t flip;
-  } plm_wm_stage_t;
 
 endpackage

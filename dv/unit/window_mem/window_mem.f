@@ -1,6 +1,8 @@
 +incdir+rtl/common
 rtl/pkg/plm_pkg.sv
+rtl/pkg/plm_gf_pkg.sv
 rtl/rx/plm_wm_pkg.sv
+rtl/rx/plm_rx_decode_pkg.sv
 rtl/common/plm_ram_sp.sv
 rtl/rx/plm_wm_flip_queue.sv
 rtl/rx/plm_wm_bank.sv
