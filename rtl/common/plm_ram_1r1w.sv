@@ -5,6 +5,8 @@
 module plm_ram_1r1w #(
     parameter int unsigned DEPTH = 128,
     parameter int unsigned WIDTH = 64,
+    parameter int unsigned MACRO_DEPTH = 0,
+    parameter int unsigned MACRO_WIDTH = 0,
     localparam int unsigned AddrWidth = $clog2(DEPTH)
 ) (
     input  logic                 clk_i,
@@ -19,12 +21,13 @@ module plm_ram_1r1w #(
   // Use macros only when the flow supplies their libraries
   // Simulation and other synthesis reads, such as the elaboration check, have no macro
   // declarations and keep every array in flops. The macro lists are imported here only, because
-  // the unit testbench file lists do not carry their package.
+  // the unit testbench file lists do not carry their package. A nonzero MACRO_DEPTH asks for
+  // macros of exactly that shape, also for an array small enough for flops.
 `ifdef SYNTHESIS
 `ifdef PLM_RAM_MACROS
   import plm_ram_pkg::*;
 
-  localparam bit UseMacros = DEPTH * WIDTH > PLM_RAM_FLOP_BITS_MAX;
+  localparam bit UseMacros = MACRO_DEPTH != 0 || DEPTH * WIDTH > PLM_RAM_FLOP_BITS_MAX;
 `else
   localparam bit UseMacros = 1'b0;
 `endif
@@ -52,7 +55,16 @@ module plm_ram_1r1w #(
 `ifdef SYNTHESIS
 `ifdef PLM_RAM_MACROS
   if (UseMacros) begin : g_macros
-    localparam int unsigned Kind = plm_ram_smallest_kind(PLM_RAM_1R1W_MACROS, DEPTH, WIDTH);
+    localparam int unsigned ShapeKind = plm_ram_shape_kind(
+        PLM_RAM_1R1W_MACROS, MACRO_DEPTH, MACRO_WIDTH
+    );
+    localparam int unsigned SmallestKind = plm_ram_smallest_kind(PLM_RAM_1R1W_MACROS, DEPTH, WIDTH);
+    localparam int unsigned Kind = MACRO_DEPTH != 0 ? ShapeKind : SmallestKind;
+
+    if (Kind >= PLM_RAM_KINDS_MAX) begin : g_no_shape
+      $error("plm_ram_1r1w: no register file macro of %0dx%0d", MACRO_DEPTH, MACRO_WIDTH);
+    end
+
     localparam int unsigned TileDepth = PLM_RAM_1R1W_MACROS[Kind].depth;
     localparam int unsigned TileWidth = PLM_RAM_1R1W_MACROS[Kind].width;
     localparam int unsigned TileAddrWidth = $clog2(TileDepth);
@@ -155,6 +167,7 @@ module plm_ram_1r1w #(
 `endif
 
   `PLM_ASSERT_INIT(DepthAboveOne, DEPTH > 1)
+  `PLM_ASSERT_INIT(MacroShapeGiven, (MACRO_DEPTH == 0) == (MACRO_WIDTH == 0))
   `PLM_ASSERT(WriteAddrInRange, clk_i, 1'b1, write_en_i |-> 32'(write_addr_i) < DEPTH)
   `PLM_ASSERT(ReadAddrInRange, clk_i, 1'b1, read_en_i |-> 32'(read_addr_i) < DEPTH)
 

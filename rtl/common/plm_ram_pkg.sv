@@ -61,6 +61,15 @@ package plm_ram_pkg;
     return best_kind;
   endfunction
 
+  // Find the macro of exactly the given shape, or PLM_RAM_KINDS_MAX when the list has none
+  function automatic int unsigned plm_ram_shape_kind(plm_ram_macro_list_t macros,
+                                                     int unsigned depth, int unsigned width);
+    for (int unsigned kind = 0; kind < PLM_RAM_KINDS_MAX; kind++) begin
+      if (macros[kind].depth == depth && macros[kind].width == width) return kind;
+    end
+    return PLM_RAM_KINDS_MAX;
+  endfunction
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

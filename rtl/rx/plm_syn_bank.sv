@@ -6,434 +6,533 @@ module plm_syn_bank
   import plm_pkg::*;
   import plm_rx_decode_pkg::*;
 (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  plm_code_e                                     pair_code_i    [  PLM_PAIR_SLOTS],
-    input  logic                                          clear_i,
-    input  plm_pair_slot_t                                clear_slot_i,
-    input  logic                                          issue_i,
-    input  plm_store_key_t                                issue_key_i,
-    output plm_syn_t                                      issue_data_o,
-    input  plm_bank_op_t                                  writeback_i,
-    input  plm_bank_op_t                                  arrive_i,
-    input  plm_bank_op_t                                  push_i         [PLM_ROUTER_SLOTS],
-    output logic                                          push_ready_o,
-    input  plm_pair_slot_t                                summary_slot_i,
-    output logic           [$clog2(PLM_STORE_ROWS+1)-1:0] summary_count_o,
-    output logic                                          clear_nonzero_o,
-    output logic                                          idle_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                clear_i,
+    input  plm_pair_slot_t                      clear_slot_i,
+    input  logic                                issue_i,
+    input  plm_store_key_t                      issue_key_i,
+    output plm_syn_t                            issue_data_o,
+    output logic                                issue_merged_o,
+    input  plm_bank_op_t                        writeback_i,
+    input  logic                                writeback_plain_i,
+    input  plm_bank_op_t                        arrive_i,
+    input  plm_bank_op_t                        upd_i              [   PLM_ROUTE_K],
+    output logic                                upd_room_o,
+    input  plm_code_e                           pair_code_i        [PLM_PAIR_SLOTS],
+    output logic           [PLM_STORE_ROWS-1:0] departing_nonzero_o,
+    output logic           [PLM_STORE_ROWS-1:0] draining_nonzero_o,
+    output logic           [PLM_PAIR_SLOTS-1:0] slot_idle_o,
+    output logic                                idle_o
 );
 
-  localparam int unsigned Depth = PLM_QUEUE_DEPTH;
-  localparam int unsigned Pushes = PLM_ROUTER_SLOTS;
-  localparam int unsigned Groups = Pushes;
-  localparam int unsigned GroupSize = Depth / Groups;
+  localparam int unsigned Macros = 2;
+  localparam int unsigned RamAddrW = PLM_PAIR_SLOT_W - 1 + PLM_STORE_ROW_W;
+  localparam int unsigned RamDepth = 1 << RamAddrW;
+  localparam int unsigned RamWidth = $bits(plm_syn_t);
+  localparam int unsigned MacroWidth = 64;
+  localparam int unsigned Depth = PLM_UPD_FIFO_DEPTH;
+  localparam int unsigned Writes = PLM_ROUTE_K;
+  localparam int unsigned ColumnW = $clog2(Writes);
+  localparam int unsigned Columns = 1 << ColumnW;
+  localparam int unsigned PointerW = $clog2(Depth);
   localparam int unsigned FillW = $clog2(Depth + 1);
-  localparam int unsigned IndexW = $clog2(Depth);
-  localparam int unsigned CountW = $clog2(Pushes + 1);
+  localparam int unsigned WriteCountW = $clog2(Writes + 1);
+  // Every slot counts its FIFO entries, the arrival and write-back registers and two stages
+  localparam int unsigned PendingMax = Depth + 4;
+  localparam int unsigned CountW = $clog2(PendingMax + 1);
+  localparam int unsigned IncrementW = $clog2(Writes + 3);
+  localparam logic [PLM_PAIR_SLOT_W:0] DrainingStep = 1;
+  localparam logic [PLM_PAIR_SLOT_W:0] DepartingStep = 2;
 
-  typedef logic [PLM_STORE_ADDR_W-1:0] addr_t;
+  typedef logic [RamAddrW-1:0] ram_addr_t;
+  typedef logic [PointerW-1:0] pointer_t;
   typedef logic [FillW-1:0] fill_t;
-  typedef logic [IndexW-1:0] index_t;
   typedef logic [CountW-1:0] count_t;
-  typedef logic [Pushes-1:0][CountW-1:0] counts_t;
-
-  // Sort the ones to the low end in a bitonic network, so that bit k is set when more than k are
-  function automatic logic [Pushes-1:0] sort_ones(logic [Pushes-1:0] bits);
-    logic [Pushes-1:0] sorted;
-    logic low;
-    logic high;
-    sorted = bits;
-    for (int unsigned size = 2; size <= Pushes; size = size * 2) begin
-      for (int unsigned stride = size / 2; stride > 0; stride = stride / 2) begin
-        for (int unsigned index = 0; index < Pushes; index++) begin
-          if ((index ^ stride) > index) begin
-            low  = sorted[index];
-            high = sorted[index^stride];
-            if ((index & size) == 0) begin
-              sorted[index] = low | high;
-              sorted[index^stride] = low & high;
-            end else begin
-              sorted[index] = low & high;
-              sorted[index^stride] = low | high;
-            end
-          end
-        end
-      end
-    end
-    return sorted;
-  endfunction
-
-  // Count the ones up to each position in a scan of log depth
-  function automatic counts_t count_through(logic [Pushes-1:0] bits);
-    counts_t sums;
-    for (int unsigned index = 0; index < Pushes; index++) sums[index] = count_t'(bits[index]);
-    for (int unsigned span = 1; span < Pushes; span = span * 2) begin
-      for (int index = Pushes - 1; index >= int'(span); index--) begin
-        sums[index] = sums[index] + sums[index-span];
-      end
-    end
-    return sums;
-  endfunction
+  typedef logic [WriteCountW-1:0] write_count_t;
 
   typedef struct packed {
-    logic           valid;
-    logic           writeback;
-    logic           arrival;
     plm_store_key_t key;
     plm_syn_t       value;
-  } stage_t;
+  } entry_t;
 
-  function automatic addr_t key_addr(plm_store_key_t key);
-    return addr_t'(key.slot) * addr_t'(PLM_STORE_ROWS) + addr_t'(key.row);
+  function automatic ram_addr_t ram_addr(plm_store_key_t key);
+    return {key.slot[PLM_PAIR_SLOT_W-1:1], key.row};
   endfunction
 
-  // Entry state
+  // Entry flags, a slot clears in one cycle
   logic [PLM_PAIR_SLOTS-1:0][PLM_STORE_ROWS-1:0] written_q;
-  logic [PLM_PAIR_SLOTS-1:0][PLM_STORE_ROWS-1:0] nonzero_q;
+  logic [PLM_PAIR_SLOTS-1:0][PLM_STORE_ROWS-1:0] low_nonzero_q;
+  logic [PLM_PAIR_SLOTS-1:0][PLM_STORE_ROWS-1:0] seventh_nonzero_q;
 
-  // Store pipeline, bypass and arrival register
-  stage_t stage_q;
-  stage_t stage_d;
-  plm_bank_op_t last_q;
-  plm_bank_op_t last_d;
-  plm_bank_op_t arrive_q;
+  // Crossing-update FIFO, interleaved over one column per write port
+  entry_t fifo_q[Depth];
+  logic [Depth-1:0] fifo_valid_q;
+  pointer_t write_ptr_q;
+  pointer_t read_ptr_q;
+  fill_t fill_q;
+  logic room_q;
+
+  // Arrival and write-back registers
+  // Only the valid flags are reset, the payload registers are read under them.
+  logic arrive_valid_q;
+  entry_t arrive_q;
+  logic writeback_valid_q;
+  logic writeback_plain_q;
+  entry_t writeback_q;
+
+  // Pipeline stages: read, merge, write, and the last write kept for the bypass
+  logic read_valid_q;
+  logic read_plain_q;
+  entry_t read_q;
+  logic write_valid_q;
+  entry_t write_q;
+  logic last_valid_q;
+  entry_t last_q;
+
+  // Issue side
   plm_store_key_t issue_key_q;
-  plm_syn_t issue_taken_q;
-  plm_syn_t issue_taken_d;
+  plm_syn_t taken_q;
+  logic taken_any_q;
 
-  // Update queue, a pool of entries with one head that is served next
-  logic [Depth-1:0] queue_valid_q;
-  logic [Depth-1:0] queue_valid_d;
-  plm_store_key_t queue_key_q[Depth];
-  plm_store_key_t queue_key_d[Depth];
-  plm_syn_t queue_value_q[Depth];
-  plm_syn_t queue_value_d[Depth];
-  index_t head_q;
-  index_t head_d;
-  plm_store_key_t head_key;
-  plm_syn_t head_value;
+  // Macro ports
+  logic [Macros-1:0] read_en;
+  ram_addr_t read_addr[Macros];
+  plm_syn_t read_data[Macros];
+  logic [Macros-1:0] write_en;
 
+  // Grant the read ports, issue first
+  logic [Macros-1:0] issue_port;
+  entry_t head;
+  logic head_valid;
+  logic serve_writeback;
   logic serve_arrival;
   logic serve_head;
-  logic read_en;
-  addr_t read_addr;
-  plm_syn_t read_data;
-  plm_syn_t write_old;
-  plm_syn_t write_new;
+  logic read_valid_d;
+  logic read_plain_d;
+  entry_t read_d;
 
-  // Grant the read port and the pipeline entry
-  assign serve_arrival = arrive_q.valid && !issue_i && !writeback_i.valid;
-  assign head_key = queue_key_q[head_q];
-  assign head_value = queue_value_q[head_q];
-  assign serve_head = queue_valid_q[head_q] && !issue_i && !writeback_i.valid && !serve_arrival;
-  // Keep the macro idle in reset
-  // A soft reset that is high at power-up never falls, so the flops clear only at
-  // the first edge and would otherwise present random enables and addresses there.
-  assign read_en = rst_ni && (issue_i || serve_arrival || serve_head);
+  assign head = fifo_q[read_ptr_q];
+  assign head_valid = fifo_valid_q[read_ptr_q];
 
   always_comb begin
-    if (issue_i) begin
-      read_addr = key_addr(issue_key_i);
+    for (int unsigned macro = 0; macro < Macros; macro++) begin
+      issue_port[macro] = issue_i && issue_key_i.slot[0] == macro[0];
+    end
+    serve_writeback = writeback_valid_q &&
+        (writeback_plain_q || !issue_port[writeback_q.key.slot[0]]);
+    serve_arrival = arrive_valid_q && !serve_writeback && !issue_port[arrive_q.key.slot[0]];
+    serve_head = head_valid && !serve_writeback && !serve_arrival && !issue_port[head.key.slot[0]];
+  end
+
+  always_comb begin
+    read_valid_d = serve_writeback || serve_arrival || serve_head;
+    read_plain_d = serve_writeback && writeback_plain_q;
+    if (serve_writeback) begin
+      read_d = writeback_q;
     end else if (serve_arrival) begin
-      read_addr = key_addr(arrive_q.key);
+      read_d = arrive_q;
     end else begin
-      read_addr = key_addr(head_key);
+      read_d = head;
     end
   end
 
+  // Drive the macro ports
+  // The enables leave out rst_ni, which reaches every flop and would bring its whole fanout
+  // onto the macro pins. Reset clears the write stage and every source of a read but issue_i.
   always_comb begin
-    stage_d = '0;
-    if (writeback_i.valid) begin
-      stage_d.valid = 1'b1;
-      stage_d.writeback = 1'b1;
-      stage_d.key = writeback_i.key;
-      stage_d.value = writeback_i.value;
-    end else if (serve_arrival) begin
-      stage_d.valid = 1'b1;
-      stage_d.arrival = 1'b1;
-      stage_d.key = arrive_q.key;
-      stage_d.value = arrive_q.value;
-    end else if (serve_head) begin
-      stage_d.valid = 1'b1;
-      stage_d.key   = head_key;
-      stage_d.value = head_value;
+    for (int unsigned macro = 0; macro < Macros; macro++) begin
+      read_en[macro] = issue_port[macro] ||
+          (read_valid_d && !read_plain_d && read_d.key.slot[0] == macro[0]);
+      read_addr[macro] = issue_port[macro] ? ram_addr(issue_key_i) : ram_addr(read_d.key);
+      write_en[macro] = write_valid_q && write_q.key.slot[0] == macro[0];
     end
   end
 
-  plm_ram_1r1w #(
-      .DEPTH(PLM_STORE_DEPTH),
-      .WIDTH($bits(plm_syn_t))
-  ) u_ram (
-      .clk_i       (clk_i),
-      .write_en_i  (rst_ni && stage_q.valid),
-      .write_addr_i(key_addr(stage_q.key)),
-      .write_data_i(write_new),
-      .read_en_i   (read_en),
-      .read_addr_i (read_addr),
-      .read_data_o (read_data)
-  );
-
-  // Merge the old word with the write of the previous cycle
-  // The RAM returns the old word for an address written at the read edge, so the last
-  // write is the only one a read can miss.
-  always_comb begin
-    write_old = written_q[stage_q.key.slot][stage_q.key.row] ? read_data : '0;
-    if (last_q.valid && last_q.key == stage_q.key) write_old = last_q.value;
-    write_new = stage_q.writeback ? stage_q.value : write_old ^ stage_q.value;
+  for (genvar macro = 0; macro < Macros; macro++) begin : g_macro
+    plm_ram_1r1w #(
+        .DEPTH      (RamDepth),
+        .WIDTH      (RamWidth),
+        .MACRO_DEPTH(RamDepth),
+        .MACRO_WIDTH(MacroWidth)
+    ) u_ram (
+        .clk_i       (clk_i),
+        .write_en_i  (write_en[macro]),
+        .write_addr_i(ram_addr(write_q.key)),
+        .write_data_i(write_q.value),
+        .read_en_i   (read_en[macro]),
+        .read_addr_i (read_addr[macro]),
+        .read_data_o (read_data[macro])
+    );
   end
 
+  // Bypass the two writes a read can miss
+  // The macro returns the old word for an address written at the read edge, and the word in
+  // the write stage is written only at the next edge.
+  function automatic plm_syn_t stored_value(plm_store_key_t key, plm_syn_t raw, logic written,
+                                            logic write_valid, entry_t write, logic last_valid,
+                                            entry_t last);
+    if (write_valid && write.key == key) return write.value;
+    if (last_valid && last.key == key) return last.value;
+    return written ? raw : '0;
+  endfunction
+
+  // Merge the read word with the operation
+  plm_syn_t merge_old;
+  entry_t   write_d;
+
   always_comb begin
-    last_d = '0;
-    last_d.valid = stage_q.valid;
-    last_d.key = stage_q.key;
-    last_d.value = write_new;
+    merge_old = stored_value(
+      read_q.key,
+      read_data[read_q.key.slot[0]],
+      written_q[read_q.key.slot][read_q.key.row],
+      write_valid_q,
+      write_q,
+      last_valid_q,
+      last_q
+    );
+    write_d.key = read_q.key;
+    write_d.value = read_plain_q ? read_q.value : merge_old ^ read_q.value;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_q <= '0;
-      last_q <= '0;
-      issue_key_q <= '0;
-      issue_taken_q <= '0;
+      read_valid_q  <= 1'b0;
+      write_valid_q <= 1'b0;
+      last_valid_q  <= 1'b0;
     end else begin
-      stage_q <= stage_d;
-      last_q <= last_d;
-      issue_key_q <= issue_key_i;
-      issue_taken_q <= issue_taken_d;
-    end
-  end
-
-  // Track written and nonzero entries, clear a slot in one cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      written_q <= '0;
-      nonzero_q <= '0;
-    end else begin
-      if (stage_q.valid) begin
-        written_q[stage_q.key.slot][stage_q.key.row] <= 1'b1;
-        nonzero_q[stage_q.key.slot][stage_q.key.row] <= syn_nonzero(
-            write_new, pair_code_i[stage_q.key.slot]
-        );
-      end
-      if (clear_i) begin
-        written_q[clear_slot_i] <= '0;
-        nonzero_q[clear_slot_i] <= '0;
-      end
-    end
-  end
-
-  // Return the issue read with its bypass and the queued deltas it took
-  always_comb begin
-    plm_syn_t stored;
-    stored = written_q[issue_key_q.slot][issue_key_q.row] ? read_data : '0;
-    if (last_q.valid && last_q.key == issue_key_q) stored = last_q.value;
-    issue_data_o = stored ^ issue_taken_q;
-  end
-
-  // Hold one arrival until the read port and pipeline entry are free
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arrive_q <= '0;
-    end else if (arrive_i.valid) begin
-      arrive_q <= arrive_i;
-    end else if (serve_arrival) begin
-      arrive_q.valid <= 1'b0;
-    end
-  end
-
-  // Take queued deltas of the issued entry and retire the served head
-  logic [Depth-1:0] take;
-  logic [Depth-1:0] leave;
-  logic [Depth-1:0] remain;
-
-  always_comb begin
-    issue_taken_d = '0;
-    for (int unsigned entry = 0; entry < Depth; entry++) begin
-      take[entry] = issue_i && queue_valid_q[entry] && queue_key_q[entry] == issue_key_i;
-      if (take[entry]) issue_taken_d = issue_taken_d ^ queue_value_q[entry];
-      leave[entry] = take[entry] || (serve_head && head_q == IndexW'(entry));
-    end
-    remain = queue_valid_q & ~leave;
-  end
-
-  // Find the entry each push merges into, never the head
-  // Only registered keys take part, so that the ready towards the shared enable stays short.
-  logic [Pushes-1:0][Depth-1:0] merge_entry;
-  logic [Pushes-1:0] append;
-
-  always_comb begin
-    for (int unsigned slot = 0; slot < Pushes; slot++) begin
-      for (int unsigned entry = 0; entry < Depth; entry++) begin
-        merge_entry[slot][entry] = push_i[slot].valid && queue_valid_q[entry] &&
-            head_q != IndexW'(entry) && queue_key_q[entry] == push_i[slot].key;
-      end
-      append[slot] = push_i[slot].valid && merge_entry[slot] == '0;
-    end
-  end
-
-  // Find the first free entry of every group of entries
-  // Each group takes at most one new update a cycle, so that ranks are counted over eight
-  // groups rather than over every entry.
-  logic [ Depth-1:0] first_free;
-  logic [Groups-1:0] group_open;
-
-  always_comb begin
-    for (int unsigned group = 0; group < Groups; group++) begin
-      logic seen;
-      seen = 1'b0;
-      for (int unsigned member = 0; member < GroupSize; member++) begin
-        first_free[group*GroupSize+member] = !queue_valid_q[group*GroupSize+member] && !seen;
-        seen = seen || !queue_valid_q[group*GroupSize+member];
-      end
-      group_open[group] = seen;
-    end
-  end
-
-  // Accept all router updates of the cycle or none, counting only new entries
-  // Entries that leave in this cycle are not reused before the next one.
-  counts_t open_through;
-  counts_t append_through;
-  logic push_accept;
-
-  assign open_through   = count_through(group_open);
-  assign append_through = count_through(append);
-  // Compare the two counts as sorted ones, which is shallower than a sum and a compare
-  // The ready feeds the shared enable of the whole decode loop.
-  assign push_ready_o   = (sort_ones(append) & ~sort_ones(group_open)) == '0;
-  assign push_accept    = push_ready_o;
-
-  // Merge into queued entries and write the n-th appended push into the n-th open group
-  // An entry takes at most one push, a merge while it is queued or a new update while it is
-  // free, so one select serves both.
-  logic [Depth-1:0][Pushes-1:0] allocate;
-  logic [Depth-1:0][Pushes-1:0] select;
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < Depth; entry++) begin
-      plm_store_key_t picked_key;
-      plm_syn_t picked_value;
-      picked_key   = '0;
-      picked_value = '0;
-      for (int unsigned slot = 0; slot < Pushes; slot++) begin
-        allocate[entry][slot] = push_accept && append[slot] && first_free[entry] &&
-            open_through[entry/GroupSize] == append_through[slot];
-        select[entry][slot] = allocate[entry][slot] || (push_accept && merge_entry[slot][entry]);
-        if (select[entry][slot]) begin
-          picked_key   = picked_key | push_i[slot].key;
-          picked_value = picked_value | push_i[slot].value;
-        end
-      end
-      queue_valid_d[entry] = remain[entry] || allocate[entry] != '0;
-      queue_key_d[entry]   = queue_valid_q[entry] ? queue_key_q[entry] : picked_key;
-      queue_value_d[entry] = (queue_valid_q[entry] ? queue_value_q[entry] : '0) ^ picked_value;
-    end
-  end
-
-  // Keep the head until it leaves, then take the lowest remaining entry
-  // With nothing left the head waits on the lowest free entry, which is where the first
-  // appended push goes.
-  always_comb begin
-    head_d = head_q;
-    if (!remain[head_q]) begin
-      head_d = '0;
-      for (int entry = Depth - 1; entry >= 0; entry--) begin
-        if (!queue_valid_q[entry]) head_d = IndexW'(entry);
-      end
-      if (remain != '0) begin
-        for (int entry = Depth - 1; entry >= 0; entry--) begin
-          if (remain[entry]) head_d = IndexW'(entry);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_valid_q <= '0;
-      head_q <= '0;
-    end else begin
-      queue_valid_q <= queue_valid_d;
-      head_q <= head_d;
+      read_valid_q  <= read_valid_d;
+      write_valid_q <= read_valid_q;
+      last_valid_q  <= write_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    queue_key_q   <= queue_key_d;
-    queue_value_q <= queue_value_d;
+    read_plain_q <= read_plain_d;
+    read_q <= read_d;
+    write_q <= write_d;
+    last_q <= write_q;
   end
 
-  // Count nonzero entries of the summarised slot
-  always_comb begin
-    summary_count_o = '0;
-    for (int unsigned row = 0; row < PLM_STORE_ROWS; row++) begin
-      summary_count_o = summary_count_o +
-          $bits(summary_count_o)'(written_q[summary_slot_i][row] && nonzero_q[summary_slot_i][row]);
+  // Track written and nonzero entries
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+      low_nonzero_q <= '0;
+      seventh_nonzero_q <= '0;
+    end else begin
+      if (write_valid_q) begin
+        written_q[write_q.key.slot][write_q.key.row] <= 1'b1;
+        low_nonzero_q[write_q.key.slot][write_q.key.row] <=
+            |{write_q.value.s5, write_q.value.s3, write_q.value.s1};
+        seventh_nonzero_q[write_q.key.slot][write_q.key.row] <= |write_q.value.s7;
+      end
+      if (clear_i) begin
+        written_q[clear_slot_i] <= '0;
+        low_nonzero_q[clear_slot_i] <= '0;
+        seventh_nonzero_q[clear_slot_i] <= '0;
+      end
     end
   end
 
-  // Look at the slot to be cleared before it is cleared
-  assign clear_nonzero_o = |(written_q[clear_slot_i] & nonzero_q[clear_slot_i]);
+  // Hold one arrival and one write-back until served
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrive_valid_q <= 1'b0;
+      writeback_valid_q <= 1'b0;
+    end else begin
+      arrive_valid_q <= arrive_i.valid || (arrive_valid_q && !serve_arrival);
+      writeback_valid_q <= writeback_i.valid || (writeback_valid_q && !serve_writeback);
+    end
+  end
 
-  assign idle_o = queue_valid_q == '0 && !(stage_q.valid && !stage_q.arrival);
+  always_ff @(posedge clk_i) begin
+    if (arrive_i.valid) begin
+      arrive_q.key   <= arrive_i.key;
+      arrive_q.value <= arrive_i.value;
+    end
+    if (writeback_i.valid) begin
+      writeback_plain_q <= writeback_plain_i;
+      writeback_q.key   <= writeback_i.key;
+      writeback_q.value <= writeback_i.value;
+    end
+  end
 
-  // Queue and arrival invariants
+  // Place write port n at the write pointer plus n
+  // The router fills the ports from port 0 up, so every column takes one fixed port for each
+  // value of the lower pointer bits.
+  write_count_t write_count;
+  logic [Columns-1:0] column_write;
+  pointer_t column_position[Columns];
+  entry_t column_entry[Columns];
+
+  always_comb begin
+    write_count = '0;
+    for (int unsigned port = 0; port < Writes; port++) begin
+      write_count = write_count + write_count_t'(upd_i[port].valid);
+    end
+    for (int unsigned column = 0; column < Columns; column++) begin
+      logic [ColumnW-1:0] offset;
+      offset = ColumnW'(column) - write_ptr_q[ColumnW-1:0];
+      column_write[column] = 1'b0;
+      column_entry[column] = '0;
+      for (int unsigned port = 0; port < Writes; port++) begin
+        if (offset == ColumnW'(port)) begin
+          column_write[column] = upd_i[port].valid;
+          column_entry[column] = {upd_i[port].key, upd_i[port].value};
+        end
+      end
+      column_position[column] = write_ptr_q + pointer_t'(offset);
+    end
+  end
+
+  // Write the new entries and free the served head
+  logic [Depth-1:0] entry_write;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      entry_write[entry] = column_write[entry%Columns] &&
+          column_position[entry%Columns][PointerW-1:ColumnW] == (PointerW - ColumnW)'(entry / Columns);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      if (entry_write[entry]) fifo_q[entry] <= column_entry[entry%Columns];
+    end
+  end
+
+  fill_t fill_d;
+
+  assign fill_d = fill_q + fill_t'(write_count) - fill_t'(serve_head);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fifo_valid_q <= '0;
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      fill_q <= '0;
+      room_q <= 1'b1;
+    end else begin
+      for (int unsigned entry = 0; entry < Depth; entry++) begin
+        if (entry_write[entry]) begin
+          fifo_valid_q[entry] <= 1'b1;
+        end else if (serve_head && read_ptr_q == pointer_t'(entry)) begin
+          fifo_valid_q[entry] <= 1'b0;
+        end
+      end
+      write_ptr_q <= write_ptr_q + pointer_t'(write_count);
+      read_ptr_q <= read_ptr_q + pointer_t'(serve_head);
+      fill_q <= fill_d;
+      room_q <= fill_d <= fill_t'(Depth - PLM_ROOM_MARK);
+    end
+  end
+
+  assign upd_room_o = room_q;
+
+  // Take in every queued update of the issued entry
+  // Entries stay queued and are applied later, which the write-back of the entry relies on.
+  plm_syn_t taken;
+  logic taken_any;
+
+  always_comb begin
+    taken = '0;
+    taken_any = 1'b0;
+    for (int unsigned entry = 0; entry < Depth; entry++) begin
+      if (fifo_valid_q[entry] && fifo_q[entry].key == issue_key_i) begin
+        taken = taken ^ fifo_q[entry].value;
+        taken_any = 1'b1;
+      end
+    end
+    for (int unsigned port = 0; port < Writes; port++) begin
+      if (upd_i[port].valid && upd_i[port].key == issue_key_i) begin
+        taken = taken ^ upd_i[port].value;
+        taken_any = 1'b1;
+      end
+    end
+    if (arrive_valid_q && arrive_q.key == issue_key_i) begin
+      taken = taken ^ arrive_q.value;
+      taken_any = 1'b1;
+    end
+    if (arrive_i.valid && arrive_i.key == issue_key_i) begin
+      taken = taken ^ arrive_i.value;
+      taken_any = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_i) begin
+      issue_key_q <= issue_key_i;
+      taken_q <= taken;
+      taken_any_q <= taken_any;
+    end
+  end
+
+  // Return the issued entry with the bypass and the updates taken in
+  assign issue_data_o = taken_q ^ stored_value(
+      issue_key_q,
+      read_data[issue_key_q.slot[0]],
+      written_q[issue_key_q.slot][issue_key_q.row],
+      write_valid_q,
+      write_q,
+      last_valid_q,
+      last_q
+  );
+  assign issue_merged_o = taken_any_q;
+
+  // Count queued and in-pipeline updates of every slot
+  count_t [PLM_PAIR_SLOTS-1:0] count_q;
+  count_t [PLM_PAIR_SLOTS-1:0] count_d;
+  logic [PLM_PAIR_SLOTS-1:0] slot_idle_q;
+  logic idle_q;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < PLM_PAIR_SLOTS; slot++) begin
+      logic [IncrementW-1:0] increment;
+      increment = IncrementW'(arrive_i.valid && arrive_i.key.slot == PLM_PAIR_SLOT_W'(slot)) +
+          IncrementW'(writeback_i.valid && writeback_i.key.slot == PLM_PAIR_SLOT_W'(slot));
+      for (int unsigned port = 0; port < Writes; port++) begin
+        increment = increment +
+            IncrementW'(upd_i[port].valid && upd_i[port].key.slot == PLM_PAIR_SLOT_W'(slot));
+      end
+      count_d[slot] = count_q[slot] + count_t'(increment) -
+          count_t'(write_valid_q && write_q.key.slot == PLM_PAIR_SLOT_W'(slot));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      slot_idle_q <= '1;
+      idle_q <= 1'b1;
+    end else begin
+      count_q <= count_d;
+      for (int unsigned slot = 0; slot < PLM_PAIR_SLOTS; slot++) begin
+        slot_idle_q[slot] <= count_d[slot] == '0;
+      end
+      idle_q <= count_d == '0;
+    end
+  end
+
+  assign slot_idle_o = slot_idle_q;
+  assign idle_o = idle_q;
+
+  // Register the nonzero entries of the summarised slots under their codes
+  // Every bank keeps its own copy of the two slots and registers the selected rows, because one
+  // slot register for all banks fans out to about a thousand selects.
+  plm_pair_slot_t departing_slot_q;
+  plm_pair_slot_t draining_slot_q;
+  logic [PLM_STORE_ROWS-1:0] departing_nonzero_q;
+  logic [PLM_STORE_ROWS-1:0] draining_nonzero_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      departing_slot_q <= '0;
+      draining_slot_q  <= '0;
+    end else if (clear_i) begin
+      departing_slot_q <= pair_slot_add(clear_slot_i, DepartingStep);
+      draining_slot_q  <= pair_slot_add(clear_slot_i, DrainingStep);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned row = 0; row < PLM_STORE_ROWS; row++) begin
+      departing_nonzero_q[row] <= low_nonzero_q[departing_slot_q][row] ||
+          (pair_code_i[departing_slot_q] == PLM_CODE_T4 &&
+           seventh_nonzero_q[departing_slot_q][row]);
+      draining_nonzero_q[row] <= low_nonzero_q[draining_slot_q][row] ||
+          (pair_code_i[draining_slot_q] == PLM_CODE_T4 && seventh_nonzero_q[draining_slot_q][row]);
+    end
+  end
+
+  assign departing_nonzero_o = departing_nonzero_q;
+  assign draining_nonzero_o  = draining_nonzero_q;
+
+  // FIFO, register and pipeline invariants
   // The checking logic is left out of synthesis, where the assertions expand to nothing.
 `ifndef SYNTHESIS
-  logic [Pushes-1:0] push_hits_issue;
-  logic [Pushes-1:0] push_merges_twice;
-  logic [Pushes-1:0] push_repeats_key;
-  logic [Depth-1:0] entry_repeats_key;
-  logic [Depth-1:0] entry_takes_two;
-  fill_t allocated_count;
+  logic [Depth-1:0] fifo_holds_writeback_key;
+  logic [Writes-1:0] port_holds_writeback_key;
+  logic writeback_key_pending;
+  logic [Writes-1:0] port_key_out_of_range;
+  logic [Writes-1:0] port_gap;
+  count_t [PLM_PAIR_SLOTS-1:0] count_check;
+  int unsigned room_low_cycles;
+  int unsigned writeback_wait;
+  int unsigned arrival_wait;
 
+  // Look for another update of a plain write-back's entry
   always_comb begin
-    allocated_count = '0;
     for (int unsigned entry = 0; entry < Depth; entry++) begin
-      allocated_count = allocated_count + fill_t'(allocate[entry] != '0);
-      entry_takes_two[entry] = !$onehot0(select[entry]);
+      fifo_holds_writeback_key[entry] = fifo_valid_q[entry] && fifo_q[entry].key == writeback_q.key;
     end
-    for (int unsigned slot = 0; slot < Pushes; slot++) begin
-      push_hits_issue[slot]   = issue_i && push_i[slot].valid && push_i[slot].key == issue_key_i;
-      push_merges_twice[slot] = (merge_entry[slot] & (merge_entry[slot] - 1'b1)) != '0;
-      push_repeats_key[slot]  = 1'b0;
-      for (int unsigned earlier = 0; earlier < slot; earlier++) begin
-        if (push_i[slot].valid && push_i[earlier].valid && push_i[slot].key == push_i[earlier].key)
-          push_repeats_key[slot] = 1'b1;
-      end
+    for (int unsigned port = 0; port < Writes; port++) begin
+      port_holds_writeback_key[port] = upd_i[port].valid && upd_i[port].key == writeback_q.key;
+      port_key_out_of_range[port] = upd_i[port].valid && 32'(upd_i[port].key.row) >= PLM_STORE_ROWS;
+      port_gap[port] = port > 0 && upd_i[port].valid && !upd_i[port-1].valid;
     end
+    writeback_key_pending = fifo_holds_writeback_key != '0 || port_holds_writeback_key != '0 ||
+        (arrive_valid_q && arrive_q.key == writeback_q.key) ||
+        (arrive_i.valid && arrive_i.key == writeback_q.key) ||
+        (read_valid_q && read_q.key == writeback_q.key) ||
+        (write_valid_q && write_q.key == writeback_q.key);
+  end
+
+  // Recount the slots from the FIFO, the registers and the stages
+  always_comb begin
+    count_check = '0;
     for (int unsigned entry = 0; entry < Depth; entry++) begin
-      entry_repeats_key[entry] = 1'b0;
-      for (int unsigned earlier = 0; earlier < entry; earlier++) begin
-        if (queue_valid_q[entry] && queue_valid_q[earlier] && head_q != IndexW'(entry) &&
-            head_q != IndexW'(earlier) && queue_key_q[entry] == queue_key_q[earlier])
-          entry_repeats_key[entry] = 1'b1;
-      end
+      if (fifo_valid_q[entry]) count_check[fifo_q[entry].key.slot] += 1'b1;
+    end
+    if (arrive_valid_q) count_check[arrive_q.key.slot] += 1'b1;
+    if (writeback_valid_q) count_check[writeback_q.key.slot] += 1'b1;
+    if (read_valid_q) count_check[read_q.key.slot] += 1'b1;
+    if (write_valid_q) count_check[write_q.key.slot] += 1'b1;
+  end
+
+  // Count the cycles since the room flag was last high and the waits of the registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_low_cycles <= 0;
+      writeback_wait <= 0;
+      arrival_wait <= 0;
+    end else begin
+      room_low_cycles <= room_q ? 0 : room_low_cycles + 1;
+      writeback_wait <= writeback_valid_q && !serve_writeback ? writeback_wait + 1 : 0;
+      arrival_wait <= arrive_valid_q && !serve_arrival ? arrival_wait + 1 : 0;
     end
   end
 
-  `PLM_ASSERT(ArrivalNeverWaitsTwice, clk_i, rst_ni,
-              !(arrive_i.valid && arrive_q.valid && !serve_arrival))
-  `PLM_ASSERT(ArrivalNotIssued, clk_i, rst_ni,
-              !(issue_i && arrive_q.valid && arrive_q.key == issue_key_i))
-  `PLM_ASSERT(PushNotIssued, clk_i, rst_ni, push_hits_issue == '0)
-  `PLM_ASSERT(PushMergesOnce, clk_i, rst_ni, push_merges_twice == '0)
-  `PLM_ASSERT(PushKeysApart, clk_i, rst_ni, push_repeats_key == '0)
-  `PLM_ASSERT(QueueKeysApart, clk_i, rst_ni, entry_repeats_key == '0)
-  `PLM_ASSERT(HeadHeldWhileQueued, clk_i, rst_ni, queue_valid_q != '0 |-> queue_valid_q[head_q])
-  `PLM_ASSERT(HeadStaysUntilLeft, clk_i, rst_ni,
-              queue_valid_q[head_q] && !leave[head_q] |=> head_q == $past(head_q))
-  `PLM_ASSERT(EveryAppendPlaced, clk_i, rst_ni,
-              push_accept |-> allocated_count == fill_t'(append_through[Pushes-1]))
-  `PLM_ASSERT(EntryTakesOnePush, clk_i, rst_ni, entry_takes_two == '0)
-  `PLM_ASSERT(ReadyMatchesCounts, clk_i, rst_ni,
-              push_ready_o == (append_through[Pushes-1] <= open_through[Groups-1]))
-  `PLM_ASSERT(ClearNotWritten, clk_i, rst_ni,
-              !(clear_i && stage_q.valid && stage_q.key.slot == clear_slot_i))
-  `PLM_ASSERT_INIT(GroupsEven, Depth == Groups * GroupSize)
+  `PLM_ASSERT(FifoNoOverflow, clk_i, rst_ni, 32'(fill_q) + 32'(write_count) <= Depth)
+  `PLM_ASSERT(FifoWriteWithinMark, clk_i, rst_ni,
+              write_count != '0 |-> room_q || room_low_cycles < PLM_ROUTE_INFLIGHT - 1)
+  `PLM_ASSERT(FifoFillMatchesValid, clk_i, rst_ni, 32'(fill_q) == 32'($countones(fifo_valid_q)))
+  `PLM_ASSERT(FifoHeadValidWhenFilled, clk_i, rst_ni, fill_q != '0 |-> head_valid)
+  `PLM_ASSERT(UpdateKeyInRange, clk_i, rst_ni, port_key_out_of_range == '0)
+  `PLM_ASSERT(UpdatePortsPacked, clk_i, rst_ni, port_gap == '0)
+  `PLM_ASSERT(ArrivalNeverLost, clk_i, rst_ni,
+              !(arrive_i.valid && arrive_valid_q && !serve_arrival))
+  `PLM_ASSERT(ArrivalKeyInRange, clk_i, rst_ni,
+              arrive_i.valid |-> 32'(arrive_i.key.row) < PLM_STORE_ROWS)
+  `PLM_ASSERT(ArrivalServedInTime, clk_i, rst_ni, arrival_wait < 8)
+  `PLM_ASSERT(WritebackNeverLost, clk_i, rst_ni,
+              !(writeback_i.valid && writeback_valid_q && !serve_writeback))
+  `PLM_ASSERT(WritebackServedInTime, clk_i, rst_ni, writeback_wait < 3)
+  `PLM_ASSERT(WritebackKeyInRange, clk_i, rst_ni,
+              writeback_i.valid |-> 32'(writeback_i.key.row) < PLM_STORE_ROWS)
+  `PLM_ASSERT(PlainWritebackAlone, clk_i, rst_ni,
+              writeback_valid_q && writeback_plain_q |-> !writeback_key_pending)
   `PLM_ASSERT(
-      KeyInRange, clk_i, rst_ni,
-      stage_q.valid |-> 32'(stage_q.key.row) < PLM_STORE_ROWS && 32'(stage_q.key.slot) < PLM_PAIR_SLOTS)
+      IssueNotWrittenBack, clk_i, rst_ni,
+      issue_i |-> !(writeback_valid_q && writeback_q.key == issue_key_i) && !(writeback_i.valid && writeback_i.key == issue_key_i) && !(read_valid_q && read_plain_q && read_q.key == issue_key_i))
+  `PLM_ASSERT(IssueKeyInRange, clk_i, rst_ni, issue_i |-> 32'(issue_key_i.row) < PLM_STORE_ROWS)
+  `PLM_ASSERT(ClearedSlotIdle, clk_i, rst_ni,
+              clear_i |-> count_q[clear_slot_i] == '0 && count_d[clear_slot_i] == '0)
+  `PLM_ASSERT(CountMatchesContents, clk_i, rst_ni, count_q == count_check)
+  `PLM_ASSERT_INIT(FifoDepthPowerOfTwo, Depth == (1 << PointerW))
+  `PLM_ASSERT_INIT(FifoColumnsEven, Depth % Columns == 0)
+  `PLM_ASSERT_INIT(MarkBelowDepth, PLM_ROOM_MARK < Depth)
+  `PLM_ASSERT_INIT(RowsFitMacro, PLM_STORE_ROWS <= (1 << PLM_STORE_ROW_W))
 `endif
 
 endmodule

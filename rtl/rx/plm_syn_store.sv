@@ -6,41 +6,47 @@ module plm_syn_store
   import plm_pkg::*;
   import plm_rx_decode_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic boundary_i,
-    input plm_pair_slot_t forming_pair_i,
-    input logic [PLM_PAIR_SLOTS-1:0] pair_marked_i,
-    input plm_code_e pair_code_i[PLM_PAIR_SLOTS],
-    input plm_syn_upd_t arrive_upd_i[PLM_RX_ROW_LANES],
-    input logic issue_i,
-    input plm_pair_slot_t issue_slot_i,
-    input plm_group_t issue_group_i,
-    output plm_syn_t issue_data_o[PLM_NDEC],
-    input logic writeback_i,
-    input plm_pair_slot_t writeback_slot_i,
-    input plm_group_t writeback_group_i,
-    input plm_syn_t writeback_data_i[PLM_NDEC],
-    input plm_bank_op_t push_i[PLM_STORE_BANKS][PLM_ROUTER_SLOTS],
-    output logic [PLM_STORE_BANKS-1:0] push_ready_o,
-    output logic idle_o,
-    output logic departing_valid_o,
-    output logic departing_nonzero_o,
-    output logic [8:0] departing_failed_o,
-    output logic cleared_nonzero_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 boundary_i,
+    input  plm_pair_slot_t                       forming_pair_i,
+    input  logic           [ PLM_PAIR_SLOTS-1:0] pair_marked_i,
+    input  plm_code_e                            pair_code_i        [  PLM_PAIR_SLOTS],
+    input  plm_syn_upd_t                         arrive_upd_i       [PLM_RX_ROW_LANES],
+    input  logic                                 issue_i,
+    input  plm_pair_slot_t                       issue_slot_i,
+    input  plm_group_t                           issue_group_i,
+    output logic                                 issue_valid_o,
+    output plm_syn_t                             issue_data_o       [        PLM_NDEC],
+    output logic           [       PLM_NDEC-1:0] issue_merged_o,
+    input  plm_writeback_t                       writeback_i,
+    input  plm_bank_op_t                         upd_i              [ PLM_STORE_BANKS][PLM_ROUTE_K],
+    output logic           [PLM_STORE_BANKS-1:0] upd_room_o,
+    input  logic                                 loop_empty_i,
+    output logic                                 summary_taken_o,
+    output logic                                 summary_valid_o,
+    output logic                                 departing_nonzero_o,
+    output logic           [ PLM_SLOT_CNT_W-1:0] departing_failed_o,
+    output logic                                 draining_nonzero_o,
+    output logic                                 idle_o
 );
 
   localparam int unsigned Banks = PLM_STORE_BANKS;
   localparam int unsigned Lanes = PLM_RX_ROW_LANES;
-  localparam int unsigned BankCountW = $clog2(PLM_STORE_ROWS + 1);
+  localparam int unsigned Rows = PLM_STORE_ROWS;
+  localparam int unsigned QuarterW = $clog2(PLM_GROUP_BANKS);
+  localparam int unsigned BankCountW = $clog2(Rows + 1);
   localparam int unsigned SumBanks = 4;
   localparam int unsigned Partials = Banks / SumBanks;
-  localparam int unsigned PartialW = $clog2(SumBanks * PLM_STORE_ROWS + 1);
+  localparam int unsigned PartialW = $clog2(SumBanks * Rows + 1);
   localparam int unsigned TotalW = $clog2(PLM_N + 1);
-  localparam logic [PLM_PAIR_SLOT_W:0] RingStep = 1;
+  localparam logic [PLM_PAIR_SLOT_W:0] DrainingStep = 1;
+  localparam logic [PLM_PAIR_SLOT_W:0] DepartingStep = 2;
 
   typedef logic [PLM_BANK_W-1:0] bank_t;
-  typedef logic [$clog2(PLM_GROUP_BANKS)-1:0] quarter_t;
+  typedef logic [QuarterW-1:0] quarter_t;
+  typedef logic [BankCountW-1:0] bank_count_t;
+  typedef logic [PartialW-1:0] partial_t;
 
   // Banks of a group are eight in a row, the row is the group over four
   function automatic bank_t group_bank(quarter_t quarter, logic [PLM_LANE_W-1:0] lane);
@@ -48,7 +54,26 @@ module plm_syn_store
   endfunction
 
   function automatic plm_store_row_t group_row(plm_group_t group);
-    return plm_store_row_t'(group >> $bits(quarter_t));
+    return plm_store_row_t'(group >> QuarterW);
+  endfunction
+
+  // Count the ones of a bank's rows in a balanced tree
+  function automatic bank_count_t count_rows(logic [Rows-1:0] bits);
+    logic [7:0][1:0] pairs;
+    logic [3:0][2:0] quads;
+    logic [1:0][3:0] octets;
+    logic [15:0] padded;
+    padded = 16'(bits);
+    for (int unsigned index = 0; index < 8; index++) begin
+      pairs[index] = 2'(padded[2*index]) + 2'(padded[2*index+1]);
+    end
+    for (int unsigned index = 0; index < 4; index++) begin
+      quads[index] = 3'(pairs[2*index]) + 3'(pairs[2*index+1]);
+    end
+    for (int unsigned index = 0; index < 2; index++) begin
+      octets[index] = 4'(quads[2*index]) + 4'(quads[2*index+1]);
+    end
+    return bank_count_t'(octets[0] + octets[1]);
   endfunction
 
   // Follow the forming slot from the first arrival row of each block
@@ -73,17 +98,22 @@ module plm_syn_store
   // Route arrivals, issue reads and write-backs to their banks
   plm_bank_op_t arrive_op[Banks];
   plm_bank_op_t writeback_op[Banks];
+  logic [Banks-1:0] writeback_plain;
   logic [Banks-1:0] issue_read;
   plm_store_key_t issue_key;
+  plm_store_key_t writeback_key;
 
   assign issue_key.slot = issue_slot_i;
-  assign issue_key.row  = group_row(issue_group_i);
+  assign issue_key.row = group_row(issue_group_i);
+  assign writeback_key.slot = writeback_i.slot;
+  assign writeback_key.row = group_row(writeback_i.group);
 
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       arrive_op[bank] = '0;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        if (arrive_upd_i[lane].valid && arrive_upd_i[lane].codeword[PLM_BANK_W-1:0] == bank_t'(bank)) begin
+        if (arrive_upd_i[lane].valid &&
+            arrive_upd_i[lane].codeword[PLM_BANK_W-1:0] == PLM_BANK_W'(bank)) begin
           arrive_op[bank].valid = 1'b1;
           arrive_op[bank].key.slot = arrival_slot;
           arrive_op[bank].key.row = plm_store_row_t'(arrive_upd_i[lane].codeword >> PLM_BANK_W);
@@ -91,132 +121,208 @@ module plm_syn_store
         end
       end
       writeback_op[bank] = '0;
-      issue_read[bank]   = 1'b0;
+      writeback_plain[bank] = 1'b0;
+      issue_read[bank] = 1'b0;
     end
     for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
       issue_read[group_bank(quarter_t'(issue_group_i), PLM_LANE_W'(lane))] = issue_i;
-      writeback_op[group_bank(quarter_t'(writeback_group_i), PLM_LANE_W'(lane))].valid =
-          writeback_i;
-      writeback_op[group_bank(quarter_t'(writeback_group_i), PLM_LANE_W'(lane))].key.slot =
-          writeback_slot_i;
-      writeback_op[group_bank(quarter_t'(writeback_group_i), PLM_LANE_W'(lane))].key.row =
-          group_row(writeback_group_i);
-      writeback_op[group_bank(quarter_t'(writeback_group_i), PLM_LANE_W'(lane))].value =
-          writeback_data_i[lane];
+      writeback_op[group_bank(
+        quarter_t'(writeback_i.group), PLM_LANE_W'(lane)
+      )] =
+      '{
+          valid: writeback_i.valid && writeback_i.lane_valid[lane],
+          key: writeback_key,
+          value: writeback_i.value[lane]
+      };
+      writeback_plain[group_bank(quarter_t'(writeback_i.group), PLM_LANE_W'(lane))] =
+          writeback_i.plain[lane];
+    end
+  end
+
+  // Register the summarised slots at the boundary
+  plm_pair_slot_t departing_slot_q;
+  plm_pair_slot_t draining_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      departing_slot_q <= '0;
+      draining_slot_q  <= '0;
+    end else if (boundary_i) begin
+      departing_slot_q <= pair_slot_add(forming_pair_i, DepartingStep);
+      draining_slot_q  <= pair_slot_add(forming_pair_i, DrainingStep);
     end
   end
 
   // Banks
-  plm_pair_slot_t departing_slot;
   plm_syn_t bank_issue_data[Banks];
+  logic [Banks-1:0] bank_issue_merged;
   logic [Banks-1:0] bank_idle;
-  logic [Banks-1:0][BankCountW-1:0] bank_count;
-  logic [Banks-1:0] bank_clear_nonzero;
-
-  assign departing_slot = pair_slot_add(forming_pair_i, RingStep);
+  logic [Banks-1:0][PLM_PAIR_SLOTS-1:0] bank_slot_idle;
+  logic [Banks-1:0][Rows-1:0] bank_departing_nonzero;
+  logic [Banks-1:0][Rows-1:0] bank_draining_nonzero;
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     plm_syn_bank u_bank (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .pair_code_i    (pair_code_i),
-        .clear_i        (boundary_i),
-        .clear_slot_i   (forming_pair_i),
-        .issue_i        (issue_read[bank]),
-        .issue_key_i    (issue_key),
-        .issue_data_o   (bank_issue_data[bank]),
-        .writeback_i    (writeback_op[bank]),
-        .arrive_i       (arrive_op[bank]),
-        .push_i         (push_i[bank]),
-        .push_ready_o   (push_ready_o[bank]),
-        .summary_slot_i (departing_slot),
-        .summary_count_o(bank_count[bank]),
-        .clear_nonzero_o(bank_clear_nonzero[bank]),
-        .idle_o         (bank_idle[bank])
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .clear_i            (boundary_i),
+        .clear_slot_i       (forming_pair_i),
+        .issue_i            (issue_read[bank]),
+        .issue_key_i        (issue_key),
+        .issue_data_o       (bank_issue_data[bank]),
+        .issue_merged_o     (bank_issue_merged[bank]),
+        .writeback_i        (writeback_op[bank]),
+        .writeback_plain_i  (writeback_plain[bank]),
+        .arrive_i           (arrive_op[bank]),
+        .upd_i              (upd_i[bank]),
+        .upd_room_o         (upd_room_o[bank]),
+        .pair_code_i        (pair_code_i),
+        .departing_nonzero_o(bank_departing_nonzero[bank]),
+        .draining_nonzero_o (bank_draining_nonzero[bank]),
+        .slot_idle_o        (bank_slot_idle[bank]),
+        .idle_o             (bank_idle[bank])
     );
   end
 
   assign idle_o = &bank_idle;
 
-  // Pick the issue data of the group read in the previous cycle
+  // Register the issued group's data from its eight banks
+  logic issue_q;
   quarter_t issue_quarter_q;
+  logic issue_valid_q;
+  plm_syn_t issue_data_q[PLM_NDEC];
+  logic [PLM_NDEC-1:0] issue_merged_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      issue_q <= 1'b0;
       issue_quarter_q <= '0;
-    end else if (issue_i) begin
-      issue_quarter_q <= issue_group_i[$bits(quarter_t)-1:0];
-    end
-  end
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
-      issue_data_o[lane] = bank_issue_data[bank_t'(issue_quarter_q) * bank_t'(PLM_NDEC) + bank_t'(lane)];
-    end
-  end
-
-  // Summarise the departing pair over three cycles
-  logic [Banks-1:0][BankCountW-1:0] count_q;
-  logic [Partials-1:0][PartialW-1:0] partial_q;
-  logic [2:0] summary_valid_q;
-  logic [2:0] summary_marked_q;
-  logic [TotalW-1:0] total_q;
-
-  logic [Partials-1:0][PartialW-1:0] partial_sum;
-  logic [TotalW-1:0] total_sum;
-
-  always_comb begin
-    total_sum = '0;
-    for (int unsigned part = 0; part < Partials; part++) begin
-      partial_sum[part] = '0;
-      for (int unsigned bank = 0; bank < SumBanks; bank++) begin
-        partial_sum[part] = partial_sum[part] + PartialW'(count_q[part*SumBanks+bank]);
-      end
-      total_sum = total_sum + TotalW'(partial_q[part]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q <= '0;
-      partial_q <= '0;
-      total_q <= '0;
-      summary_valid_q <= '0;
-      summary_marked_q <= '0;
+      issue_valid_q <= 1'b0;
+      issue_merged_q <= '0;
+      for (int unsigned lane = 0; lane < PLM_NDEC; lane++) issue_data_q[lane] <= '0;
     end else begin
-      summary_valid_q  <= {summary_valid_q[1:0], boundary_i};
-      summary_marked_q <= {summary_marked_q[1:0], pair_marked_i[departing_slot]};
-      if (boundary_i) count_q <= bank_count;
-      if (summary_valid_q[0]) partial_q <= partial_sum;
-      if (summary_valid_q[1]) total_q <= total_sum;
-    end
-  end
-
-  // Summarise the cleared slot beside it
-  logic [Banks-1:0] clear_nonzero_q;
-  logic [Partials-1:0] clear_partial_q;
-  logic cleared_nonzero_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clear_nonzero_q   <= '0;
-      clear_partial_q   <= '0;
-      cleared_nonzero_q <= 1'b0;
-    end else begin
-      if (boundary_i) clear_nonzero_q <= bank_clear_nonzero;
-      if (summary_valid_q[0]) begin
-        for (int unsigned part = 0; part < Partials; part++) begin
-          clear_partial_q[part] <= |clear_nonzero_q[part*SumBanks+:SumBanks];
+      issue_q <= issue_i;
+      if (issue_i) issue_quarter_q <= quarter_t'(issue_group_i);
+      issue_valid_q <= issue_q;
+      if (issue_q) begin
+        for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
+          issue_data_q[lane] <= bank_issue_data[group_bank(issue_quarter_q, PLM_LANE_W'(lane))];
+          issue_merged_q[lane] <= bank_issue_merged[group_bank(issue_quarter_q, PLM_LANE_W'(lane))];
         end
       end
-      if (summary_valid_q[1]) cleared_nonzero_q <= |clear_partial_q;
     end
   end
 
-  assign cleared_nonzero_o   = cleared_nonzero_q;
-  assign departing_valid_o   = summary_valid_q[2];
+  assign issue_valid_o  = issue_valid_q;
+  assign issue_data_o   = issue_data_q;
+  assign issue_merged_o = issue_merged_q;
+
+  // Wait for an empty loop and idle summarised slots in every bank
+  // The bank flags are registered, and the AND over the banks is registered again before the
+  // capture, so no bank reaches another bank's state in one cycle.
+  logic [PLM_PAIR_SLOTS-1:0] slot_idle;
+  logic summary_pending_q;
+  logic summary_start;
+  logic capture_q;
+  logic summary_taken_q;
+
+  always_comb begin
+    slot_idle = '1;
+    for (int unsigned bank = 0; bank < Banks; bank++) slot_idle &= bank_slot_idle[bank];
+  end
+
+  assign summary_start = summary_pending_q && !boundary_i && loop_empty_i &&
+      slot_idle[departing_slot_q] && slot_idle[draining_slot_q];
+
+  // summary_taken_o rises with the capture and is high out of reset, when no pass waits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      summary_pending_q <= 1'b0;
+      capture_q <= 1'b0;
+      summary_taken_q <= 1'b1;
+    end else begin
+      capture_q <= summary_start;
+      if (boundary_i) begin
+        summary_pending_q <= 1'b1;
+      end else if (summary_start) begin
+        summary_pending_q <= 1'b0;
+      end
+      if (boundary_i) begin
+        summary_taken_q <= 1'b0;
+      end else if (capture_q) begin
+        summary_taken_q <= 1'b1;
+      end
+    end
+  end
+
+  assign summary_taken_o = summary_taken_q;
+
+  // Capture both slots' nonzero vectors, then count over three stages
+  logic [Banks-1:0][Rows-1:0] departing_vector_q;
+  logic [Banks-1:0][Rows-1:0] draining_vector_q;
+  logic [Banks-1:0][BankCountW-1:0] bank_count_q;
+  logic [Banks-1:0] bank_draining_q;
+  partial_t [Partials-1:0] partial_q;
+  logic [Partials-1:0] partial_draining_q;
+  logic [TotalW-1:0] total_q;
+  logic draining_q;
+  logic [2:0] summary_stage_q;
+  logic [2:0] summary_marked_q;
+
+  always_ff @(posedge clk_i) begin
+    if (capture_q) begin
+      departing_vector_q <= bank_departing_nonzero;
+      draining_vector_q  <= bank_draining_nonzero;
+    end
+    if (summary_stage_q[0]) begin
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        bank_count_q[bank] <= count_rows(departing_vector_q[bank]);
+        bank_draining_q[bank] <= |draining_vector_q[bank];
+      end
+    end
+    if (summary_stage_q[1]) begin
+      for (int unsigned part = 0; part < Partials; part++) begin
+        partial_q[part] <=
+            (partial_t'(bank_count_q[SumBanks*part]) + partial_t'(bank_count_q[SumBanks*part+1])) +
+            (partial_t'(bank_count_q[SumBanks*part+2]) + partial_t'(bank_count_q[SumBanks*part+3]));
+        partial_draining_q[part] <= |bank_draining_q[SumBanks*part+:SumBanks];
+      end
+    end
+    if (summary_stage_q[2]) begin
+      total_q <= ((TotalW'(partial_q[0]) + TotalW'(partial_q[1])) +
+                  (TotalW'(partial_q[2]) + TotalW'(partial_q[3]))) +
+                 ((TotalW'(partial_q[4]) + TotalW'(partial_q[5])) +
+                  (TotalW'(partial_q[6]) + TotalW'(partial_q[7])));
+      draining_q <= |partial_draining_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      summary_stage_q  <= '0;
+      summary_marked_q <= '0;
+      summary_valid_o  <= 1'b0;
+    end else begin
+      summary_stage_q  <= {summary_stage_q[1:0], capture_q};
+      summary_marked_q <= {summary_marked_q[1:0], pair_marked_i[departing_slot_q]};
+      summary_valid_o  <= summary_stage_q[2];
+    end
+  end
+
+  // The marked flag follows the capture by the same three stages
+  logic departing_marked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      departing_marked_q <= 1'b0;
+    end else if (summary_stage_q[2]) begin
+      departing_marked_q <= summary_marked_q[2];
+    end
+  end
+
   assign departing_nonzero_o = total_q != '0;
-  assign departing_failed_o  = summary_marked_q[2] ? '0 : total_q;
+  assign departing_failed_o  = departing_marked_q ? '0 : PLM_SLOT_CNT_W'(total_q);
+  assign draining_nonzero_o  = draining_q;
 
   `PLM_ASSERT(
       ArrivalLanesApart, clk_i, rst_ni,
@@ -225,6 +331,10 @@ module plm_syn_store
               !(arrive_upd_i[1].valid && arrive_upd_i[1].codeword == '0))
   `PLM_ASSERT(ArrivalCodewordInRange, clk_i, rst_ni,
               arrive_upd_i[0].valid |-> 32'(arrive_upd_i[0].codeword) < PLM_N)
-  `PLM_ASSERT_INIT(TotalFitsPort, TotalW <= 9)
+  `PLM_ASSERT(IssueGroupInRange, clk_i, rst_ni, issue_i |-> 32'(issue_group_i) < PLM_GROUP_CYCLES)
+  `PLM_ASSERT(BoundaryAfterSummary, clk_i, rst_ni, boundary_i |-> !summary_pending_q && !capture_q)
+  `PLM_ASSERT_INIT(TotalFitsPort, TotalW <= PLM_SLOT_CNT_W)
+  `PLM_ASSERT_INIT(ReadLatencyTwo, PLM_STORE_READ_LATENCY == 2)
+  `PLM_ASSERT_INIT(EightPartials, Partials == 8)
 
 endmodule
