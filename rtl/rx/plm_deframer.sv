@@ -16,8 +16,8 @@ module plm_deframer
     input  logic          [    PLM_RX_SLOT_W-1:0]                       head_i,
     input  plm_rx_block_t [  PLM_BLOCK_SLOTS-1:0]                       blocks_i,
     input  logic                                                        summary_valid_i,
-    input  logic                                                        older_nonzero_i,
-    input  logic                                                        newer_nonzero_i,
+    input  logic                                                        draining_nonzero_i,
+    input  logic                                                        departing_nonzero_i,
     input  logic          [  PLM_BLOCK_SLOTS-1:0]                       settled_i,
     output logic          [PLM_RX_READ_LANES-1:0]                       read_valid_o,
     output logic          [PLM_RX_READ_LANES-1:0][   PLM_WM_SLOT_W-1:0] read_slot_o,
@@ -219,15 +219,19 @@ module plm_deframer
     if (!rst_ni) begin
       verdict_q <= '0;
     end else begin
+      // Assume nonzero pairs until the summary comes
+      // A summary that misses the verdict then flags the block bad instead of leaving the flag
+      // of the block two periods back.
       if (block_start) begin
         verdict_q[period].summary_seen <= 1'b0;
+        verdict_q[period].nonzero <= 1'b1;
         verdict_q[period].done <= 1'b0;
       end
 
       // Take both pairs as they stood after the last pass
       if (summary_valid_i) begin
         verdict_q[period].summary_seen <= 1'b1;
-        verdict_q[period].nonzero <= older_nonzero_i || newer_nonzero_i;
+        verdict_q[period].nonzero <= draining_nonzero_i || departing_nonzero_i;
       end
 
       if (count_step) begin

@@ -6,12 +6,13 @@ module plm_rx_core
   import plm_pkg::*;
   import plm_wm_pkg::*;
   import plm_rx_core_pkg::*;
+  import plm_rx_decode_pkg::*;
 (
     input  logic                                                clk_i,
     input  logic                                                rst_ni,
     input  logic                                                line_valid_i,
     input  logic         [        PLM_W-1:0]                    line_data_i,
-    input  logic         [              2:0]                    passes_i,
+    input  logic         [ PLM_PASSES_W-1:0]                    passes_i,
     output logic                                                client_tvalid_o,
     output logic         [        PLM_W-1:0]                    client_tdata_o,
     output logic                                                client_tuser_o,
@@ -20,7 +21,6 @@ module plm_rx_core
     output logic         [PLM_CNT_COUNT-1:0][PLM_CNT_INC_W-1:0] cnt_inc_o
 );
 
-  localparam int unsigned FlipLanes = PLM_NDEC;
   localparam int unsigned CorrW = 16;
   localparam int unsigned FailedW = PLM_SLOT_CNT_W;
   localparam logic [FailedW-1:0] IncMax = FailedW'({PLM_CNT_INC_W{1'b1}});
@@ -172,8 +172,8 @@ module plm_rx_core
   // Unpack the pair tables
   logic [PLM_PAIR_SLOTS-1:0] pair_marked;
   plm_code_e pair_code[PLM_PAIR_SLOTS];
-  logic [PLM_PAIR_SLOTS-1:0][PLM_RX_SLOT_W-1:0] pair_older;
-  logic [PLM_PAIR_SLOTS-1:0][PLM_RX_SLOT_W-1:0] pair_newer;
+  plm_block_slot_t pair_older[PLM_PAIR_SLOTS];
+  plm_block_slot_t pair_newer[PLM_PAIR_SLOTS];
 
   always_comb begin
     for (int pair = 0; pair < PLM_PAIR_SLOTS; pair++) begin
@@ -185,23 +185,22 @@ module plm_rx_core
   end
 
   // Decode the window
-  logic [FlipLanes-1:0] flip_valid;
-  logic [FlipLanes-1:0][PLM_WM_SLOT_W-1:0] flip_slot;
-  logic [FlipLanes-1:0][PLM_WM_HALFROW_W-1:0] flip_halfrow;
-  logic [FlipLanes-1:0][PLM_WM_HALF_BITS-1:0] flip_mask;
-  logic flip_ready;
+  plm_flip_entry_t flip[PLM_FLIP_BANKS][PLM_ROUTE_K];
+  logic [PLM_FLIP_BANKS-1:0] flip_room;
   logic [PLM_BLOCK_SLOTS-1:0] settled;
   logic [PLM_WM_TOTAL_W-1:0] corr_ones;
   logic [PLM_WM_TOTAL_W-1:0] corr_zeros;
   logic summary_valid;
   logic departing_nonzero;
   logic [PLM_SLOT_CNT_W-1:0] departing_failed;
-  logic cleared_nonzero;
+  logic draining_nonzero;
   logic [PLM_CNT_INC_W-1:0] skipped_inc;
+  logic late_pass;
+  logic pass_busy;
+  logic router_hold;
+  logic router_extra;
 
-  plm_rx_decode #(
-      .FLIP_LANES(FlipLanes)
-  ) u_decode (
+  plm_rx_decode u_decode (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .boundary_i         (boundary),
@@ -212,19 +211,22 @@ module plm_rx_core
       .pair_newer_block_i (pair_newer),
       .passes_i           (passes_i),
       .arrive_upd_i       (decode_updates_q),
-      .flip_valid_o       (flip_valid),
-      .flip_slot_o        (flip_slot),
-      .flip_halfrow_o     (flip_halfrow),
-      .flip_mask_o        (flip_mask),
-      .flip_ready_i       (flip_ready),
-      .departing_valid_o  (summary_valid),
+      .flip_o             (flip),
+      .flip_room_i        (flip_room),
+      .summary_valid_o    (summary_valid),
       .departing_nonzero_o(departing_nonzero),
       .departing_failed_o (departing_failed),
-      .cleared_nonzero_o  (cleared_nonzero),
+      .draining_nonzero_o (draining_nonzero),
       .skipped_inc_o      (skipped_inc),
-      .pass_busy_o        (),
-      .freeze_o           ()
+      .late_pass_o        (late_pass),
+      .pass_busy_o        (pass_busy),
+      .router_hold_o      (router_hold),
+      .router_extra_o     (router_extra)
   );
+
+  // The pass status and router statistics are read by testbenches only
+  logic unused_status;
+  assign unused_status = ^{pass_busy, router_hold, router_extra};
 
   // Hold the window
   logic [PLM_RX_READ_LANES-1:0] read_request;
@@ -234,7 +236,6 @@ module plm_rx_core
   logic [PLM_RX_READ_LANES-1:0][PLM_WM_HALF_BITS-1:0] read_data;
 
   plm_window_mem #(
-      .FLIP_LANES(FlipLanes),
       .READ_LANES(PLM_RX_READ_LANES)
   ) u_window_mem (
       .clk_i         (clk_i),
@@ -246,11 +247,8 @@ module plm_rx_core
       .read_halfrow_i(read_halfrow),
       .read_valid_o  (read_valid),
       .read_data_o   (read_data),
-      .flip_valid_i  (flip_valid),
-      .flip_slot_i   (flip_slot),
-      .flip_halfrow_i(flip_halfrow),
-      .flip_mask_i   (flip_mask),
-      .flip_ready_o  (flip_ready),
+      .flip_i        (flip),
+      .flip_room_o   (flip_room),
       .settled_o     (settled),
       .corr_ones_o   (corr_ones),
       .corr_zeros_o  (corr_zeros)
@@ -258,27 +256,27 @@ module plm_rx_core
 
   // Deliver the client words
   plm_deframer u_deframer (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .step_i         (word.valid),
-      .pace_i         (pace),
-      .index_i        (word.index),
-      .head_i         (head),
-      .blocks_i       (blocks),
-      .summary_valid_i(summary_valid),
-      .older_nonzero_i(cleared_nonzero),
-      .newer_nonzero_i(departing_nonzero),
-      .settled_i      (settled),
-      .read_valid_o   (read_request),
-      .read_slot_o    (read_slot),
-      .read_halfrow_o (read_halfrow),
-      .read_valid_i   (read_valid),
-      .read_data_i    (read_data),
-      .client_tvalid_o(client_tvalid_o),
-      .client_tdata_o (client_tdata_o),
-      .client_tuser_o (client_tuser_o),
-      .client_tlast_o (client_tlast_o),
-      .bad_block_o    (bad_block)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .step_i             (word.valid),
+      .pace_i             (pace),
+      .index_i            (word.index),
+      .head_i             (head),
+      .blocks_i           (blocks),
+      .summary_valid_i    (summary_valid),
+      .draining_nonzero_i (draining_nonzero),
+      .departing_nonzero_i(departing_nonzero),
+      .settled_i          (settled),
+      .read_valid_o       (read_request),
+      .read_slot_o        (read_slot),
+      .read_halfrow_o     (read_halfrow),
+      .read_valid_i       (read_valid),
+      .read_data_i        (read_data),
+      .client_tvalid_o    (client_tvalid_o),
+      .client_tdata_o     (client_tdata_o),
+      .client_tuser_o     (client_tuser_o),
+      .client_tlast_o     (client_tlast_o),
+      .bad_block_o        (bad_block)
   );
 
   // Spread the failed codewords of a pair over two cycles
@@ -335,6 +333,7 @@ module plm_rx_core
     cnt_inc_o[PLM_CNT_BAD_BLOCKS] = PLM_CNT_INC_W'(stat.bad_block);
     cnt_inc_o[PLM_CNT_SLIPS] = PLM_CNT_INC_W'(stat.slip);
     cnt_inc_o[PLM_CNT_SKIPPED] = skipped_inc;
+    cnt_inc_o[PLM_CNT_LATE_PASSES] = PLM_CNT_INC_W'(late_pass);
   end
 
   // Watch row 0 of B(m-6) from the word count request until its read
@@ -349,10 +348,12 @@ module plm_rx_core
     else count_window_q <= {count_window_q[CountWindow-2:0], count_request};
   end
 
-  for (genvar lane = 0; lane < FlipLanes; lane++) begin : gen_count_checks
-    `PLM_ASSERT(NoFlipBeforeCountRead, clk_i, rst_ni,
-                flip_valid[lane] && flip_slot[lane] == count_slot &&
-                flip_halfrow[lane] < PLM_WM_HALFROW_W'(2) |-> count_window_q == '0)
+  for (genvar bank = 0; bank < PLM_FLIP_BANKS; bank++) begin : gen_count_checks
+    for (genvar entry = 0; entry < PLM_ROUTE_K; entry++) begin : gen_entry
+      `PLM_ASSERT(NoFlipBeforeCountRead, clk_i, rst_ni,
+                  flip[bank][entry].valid && flip[bank][entry].block == count_slot &&
+                  flip[bank][entry].halfrow < PLM_HALFROW_W'(2) |-> count_window_q == '0)
+    end
   end
 
   // The deframer delays its reads by the same latency to meet arrival in step

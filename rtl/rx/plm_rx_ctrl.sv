@@ -27,6 +27,7 @@ module plm_rx_ctrl
   typedef logic [PLM_RX_PAIR_W-1:0] pair_t;
 
   localparam pair_t LastPair = pair_t'(PLM_PAIR_SLOTS - 1);
+  localparam pair_t DrainingAge = pair_t'(PLM_PAIR_SLOTS - 1);
 
   logic start;
   logic loss;
@@ -85,18 +86,22 @@ module plm_rx_ctrl
   assign forming_pair_o = forming_q;
 
   // Map every pair slot to its two blocks
+  // The older block of the draining pair has left the block ring, and its slot holds the
+  // arriving block, so that pair is reported invalid and skipped.
   always_comb begin
     pair_t age;
     slot_t newer;
     slot_t older;
+    logic  draining;
     for (int pair = 0; pair < PLM_PAIR_SLOTS; pair++) begin
       age = (forming_q >= pair_t'(pair)) ? forming_q - pair_t'(pair) :
           forming_q + pair_t'(PLM_PAIR_SLOTS) - pair_t'(pair);
+      draining = age == DrainingAge;
       newer = head_q - slot_t'(age);
       older = newer - 1'b1;
-      pairs_o[pair].valid = blocks_q[newer].valid;
+      pairs_o[pair].valid = blocks_q[newer].valid && !draining;
       pairs_o[pair].skip = !blocks_q[older].valid || blocks_q[older].marked ||
-          blocks_q[newer].marked;
+          blocks_q[newer].marked || draining;
       pairs_o[pair].code = blocks_q[newer].code;
       pairs_o[pair].older = older;
       pairs_o[pair].newer = newer;
@@ -141,8 +146,7 @@ module plm_rx_ctrl
   `PLM_ASSERT(SlipWhileLocked, clk_i, rst_ni, slip_i |-> locked_i)
   `PLM_ASSERT(NoStartAtLoss, clk_i, rst_ni, !(start && loss))
   `PLM_ASSERT(NoStartAtSlip, clk_i, rst_ni, !(start && slip_i))
-  `PLM_ASSERT(FormingPairInRange, clk_i, rst_ni, forming_q <= LastPair)
   `PLM_ASSERT_INIT(RingsMatchWindow,
-                   PLM_BLOCK_SLOTS == PLM_WIN_PAIRS + 3 && PLM_PAIR_SLOTS == PLM_WIN_PAIRS + 2)
+                   PLM_BLOCK_SLOTS == PLM_WIN_PAIRS + 3 && PLM_PAIR_SLOTS == PLM_WIN_PAIRS + 3)
 
 endmodule

@@ -6,203 +6,163 @@ module plm_rx_decode
   import plm_pkg::*;
   import plm_rx_decode_pkg::*;
 #(
-    parameter int unsigned FLIP_LANES = 8
+    parameter int unsigned ROUTER_LATENCY = 4
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     boundary_i,
-    input  logic         [               2:0]        forming_pair_i,
-    input  logic         [PLM_PAIR_SLOTS-1:0]        pair_marked_i,
-    input  plm_code_e                                pair_code_i        [  PLM_PAIR_SLOTS],
-    input  logic         [PLM_PAIR_SLOTS-1:0][  2:0] pair_older_block_i,
-    input  logic         [PLM_PAIR_SLOTS-1:0][  2:0] pair_newer_block_i,
-    input  logic         [               2:0]        passes_i,
-    input  plm_syn_upd_t                             arrive_upd_i       [PLM_RX_ROW_LANES],
-    output logic         [    FLIP_LANES-1:0]        flip_valid_o,
-    output logic         [    FLIP_LANES-1:0][  2:0] flip_slot_o,
-    output logic         [    FLIP_LANES-1:0][  9:0] flip_halfrow_o,
-    output logic         [    FLIP_LANES-1:0][239:0] flip_mask_o,
-    input  logic                                     flip_ready_i,
-    output logic                                     departing_valid_o,
-    output logic                                     departing_nonzero_o,
-    output logic         [               8:0]        departing_failed_o,
-    output logic                                     cleared_nonzero_o,
-    output logic         [ PLM_CNT_INC_W-1:0]        skipped_inc_o,
-    output logic                                     pass_busy_o,
-    output logic                                     freeze_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 boundary_i,
+    input  plm_pair_slot_t                       forming_pair_i,
+    input  logic            [PLM_PAIR_SLOTS-1:0] pair_marked_i,
+    input  plm_code_e                            pair_code_i        [  PLM_PAIR_SLOTS],
+    input  plm_block_slot_t                      pair_older_block_i [  PLM_PAIR_SLOTS],
+    input  plm_block_slot_t                      pair_newer_block_i [  PLM_PAIR_SLOTS],
+    input  logic            [  PLM_PASSES_W-1:0] passes_i,
+    input  plm_syn_upd_t                         arrive_upd_i       [PLM_RX_ROW_LANES],
+    output plm_flip_entry_t                      flip_o             [  PLM_FLIP_BANKS][PLM_ROUTE_K],
+    input  logic            [PLM_FLIP_BANKS-1:0] flip_room_i,
+    output logic                                 summary_valid_o,
+    output logic                                 departing_nonzero_o,
+    output logic            [PLM_SLOT_CNT_W-1:0] departing_failed_o,
+    output logic                                 draining_nonzero_o,
+    output logic            [ PLM_CNT_INC_W-1:0] skipped_inc_o,
+    output logic                                 late_pass_o,
+    output logic                                 pass_busy_o,
+    output logic                                 router_hold_o,
+    output logic                                 router_extra_o
 );
 
-  // Issue deadline in cycles after the boundary
-  // The last group needs the decoder latency plus read, hand-over and router register cycles to
-  // reach the queues, then the backlog of one bank, one arrival and the store pipeline to land.
-  // The backlog budget is 8 updates, well below the queue depth, because a full queue is left
-  // only by dense groups issued last. The reserve covers freeze cycles after the last issue.
-  localparam int unsigned IssueToRegister = PLM_DEC_LATENCY + 4;
-  localparam int unsigned FinalBacklog = 8;
-  localparam int unsigned FinalDrain = IssueToRegister + FinalBacklog + 3;
-  localparam int unsigned FreezeReserve = 16;
-  localparam int unsigned IssueDeadline = PLM_WORDS - 1 - FinalDrain - FreezeReserve;
+  // Cycles from an issue to the retire of its group in an empty router
+  localparam int unsigned IssueToRetire = PLM_STORE_READ_LATENCY + PLM_DEC_LATENCY + ROUTER_LATENCY;
 
   localparam int unsigned SynBits = $bits(plm_syn_t);
   localparam int unsigned InfoBits = $bits(plm_group_info_t);
-  localparam int unsigned TagW = SynBits + InfoBits;
-  localparam int unsigned InflightW = $clog2(IssueToRegister + 2);
-
-  typedef struct packed {
-    plm_group_info_t info;
-    plm_syn_t [PLM_NDEC-1:0] data;
-  } issued_t;
-
-  logic enable;
-  logic drained;
-  logic idle;
-  logic store_idle;
-  logic register_empty;
-  logic flips_empty;
-  logic router_stage_valid;
+  localparam int unsigned LaneBits = SynBits + 1;
+  localparam int unsigned HeadBits = InfoBits + LaneBits;
+  localparam int unsigned CountW = $clog2(PLM_ROUTER_FIFO_DEPTH + IssueToRetire + 1);
 
   // Schedule the pass
   logic issue;
   plm_pair_slot_t issue_slot;
   plm_group_t issue_group;
+  logic loop_empty;
+  logic summary_clear;
+  logic credit_return;
+  logic retire;
+  logic [PLM_ROUTER_FIFO_W-1:0] router_backlog;
+  logic summary_taken;
 
   plm_sched #(
-      .ISSUE_DEADLINE(IssueDeadline)
+      .ISSUE_TO_RETIRE(IssueToRetire)
   ) u_sched (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .boundary_i    (boundary_i),
-      .forming_pair_i(plm_pair_slot_t'(forming_pair_i)),
-      .passes_i      (passes_i),
-      .pair_marked_i (pair_marked_i),
-      .enable_i      (enable),
-      .drained_i     (drained),
-      .idle_i        (idle),
-      .issue_o       (issue),
-      .issue_slot_o  (issue_slot),
-      .issue_group_o (issue_group),
-      .skipped_inc_o (skipped_inc_o),
-      .pass_busy_o   (pass_busy_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .boundary_i      (boundary_i),
+      .forming_pair_i  (forming_pair_i),
+      .passes_i        (passes_i),
+      .pair_marked_i   (pair_marked_i),
+      .credit_return_i (credit_return),
+      .retire_i        (retire),
+      .router_backlog_i(router_backlog),
+      .summary_taken_i (summary_taken),
+      .issue_o         (issue),
+      .issue_slot_o    (issue_slot),
+      .issue_group_o   (issue_group),
+      .loop_empty_o    (loop_empty),
+      .summary_clear_o (summary_clear),
+      .skipped_inc_o   (skipped_inc_o),
+      .late_pass_o     (late_pass_o),
+      .pass_busy_o     (pass_busy_o)
   );
 
   // Read the group from the store
-  plm_syn_t issue_data[PLM_NDEC];
-  logic writeback;
-  plm_pair_slot_t writeback_slot;
-  plm_group_t writeback_group;
-  plm_syn_t writeback_data[PLM_NDEC];
-  plm_bank_op_t push[PLM_STORE_BANKS][PLM_ROUTER_SLOTS];
-  logic [PLM_STORE_BANKS-1:0] push_ready;
+  // The store takes the summaries once no group in flight can still change the departing or
+  // draining pair, which is sooner than an empty loop after a late pass.
+  logic read_valid;
+  plm_syn_t read_data[PLM_NDEC];
+  logic [PLM_NDEC-1:0] read_merged;
+  plm_writeback_t writeback;
+  plm_bank_op_t upd[PLM_STORE_BANKS][PLM_ROUTE_K];
+  logic [PLM_STORE_BANKS-1:0] upd_room;
+  logic store_idle;
 
   plm_syn_store u_store (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .boundary_i         (boundary_i),
-      .forming_pair_i     (plm_pair_slot_t'(forming_pair_i)),
+      .forming_pair_i     (forming_pair_i),
       .pair_marked_i      (pair_marked_i),
       .pair_code_i        (pair_code_i),
       .arrive_upd_i       (arrive_upd_i),
       .issue_i            (issue),
       .issue_slot_i       (issue_slot),
       .issue_group_i      (issue_group),
-      .issue_data_o       (issue_data),
+      .issue_valid_o      (read_valid),
+      .issue_data_o       (read_data),
+      .issue_merged_o     (read_merged),
       .writeback_i        (writeback),
-      .writeback_slot_i   (writeback_slot),
-      .writeback_group_i  (writeback_group),
-      .writeback_data_i   (writeback_data),
-      .push_i             (push),
-      .push_ready_o       (push_ready),
-      .idle_o             (store_idle),
-      .departing_valid_o  (departing_valid_o),
+      .upd_i              (upd),
+      .upd_room_o         (upd_room),
+      .loop_empty_i       (summary_clear),
+      .summary_taken_o    (summary_taken),
+      .summary_valid_o    (summary_valid_o),
       .departing_nonzero_o(departing_nonzero_o),
       .departing_failed_o (departing_failed_o),
-      .cleared_nonzero_o  (cleared_nonzero_o)
+      .draining_nonzero_o (draining_nonzero_o),
+      .idle_o             (store_idle)
   );
 
   // Carry the group facts beside the read
-  logic read_valid_q;
-  plm_group_info_t read_info_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_valid_q <= 1'b0;
-      read_info_q  <= '0;
-    end else begin
-      read_valid_q <= issue;
-      if (issue) begin
-        read_info_q.slot <= issue_slot;
-        read_info_q.group <= issue_group;
-        read_info_q.code <= pair_code_i[issue_slot];
-        read_info_q.older_block <= plm_block_slot_t'(pair_older_block_i[issue_slot]);
-        read_info_q.newer_block <= plm_block_slot_t'(pair_newer_block_i[issue_slot]);
-      end
-    end
-  end
-
-  // Hold read groups for the decoders
-  // The read data arrives a cycle after the issue whatever the enable does, so two entries
-  // absorb a freeze that starts right after an issue.
-  issued_t fifo_q[2];
-  logic [1:0] fifo_count_q;
-  issued_t fifo_in;
-  logic fifo_pop;
+  plm_group_info_t [PLM_STORE_READ_LATENCY-1:0] info_q;
+  plm_group_info_t issue_info;
 
   always_comb begin
-    fifo_in.info = read_info_q;
-    for (int unsigned lane = 0; lane < PLM_NDEC; lane++) fifo_in.data[lane] = issue_data[lane];
-  end
-
-  assign fifo_pop = enable && fifo_count_q != '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fifo_count_q <= '0;
-    end else begin
-      fifo_count_q <= fifo_count_q + 2'(read_valid_q) - 2'(fifo_pop);
-    end
+    issue_info.slot = issue_slot;
+    issue_info.group = issue_group;
+    issue_info.code = pair_code_i[issue_slot];
+    issue_info.older_block = pair_older_block_i[issue_slot];
+    issue_info.newer_block = pair_newer_block_i[issue_slot];
   end
 
   always_ff @(posedge clk_i) begin
-    if (fifo_pop) fifo_q[0] <= fifo_q[1];
-    if (read_valid_q) begin
-      if (fifo_pop) begin
-        fifo_q[fifo_count_q[1]] <= fifo_in;
-      end else begin
-        fifo_q[fifo_count_q[0]] <= fifo_in;
-      end
+    info_q[0] <= issue_info;
+    for (int unsigned stage = 1; stage < PLM_STORE_READ_LATENCY; stage++) begin
+      info_q[stage] <= info_q[stage-1];
     end
   end
 
   // Decode eight codewords a cycle
+  // Lane 0 carries the group facts as its tag, and every lane its own issue syndromes and
+  // merged flag, so the router sees the group exactly as it was read.
   logic [PLM_NDEC-1:0] dec_valid;
   plm_code_e dec_code[PLM_NDEC];
-  plm_dec_result_t dec_result[PLM_NDEC];
-  plm_syn_t dec_issue[PLM_NDEC];
   plm_group_info_t dec_info;
+  logic [PLM_NDEC-1:0] dec_merged;
+  plm_syn_t [PLM_NDEC-1:0] dec_issue;
+  plm_dec_result_t [PLM_NDEC-1:0] dec_result;
+  plm_dec_group_t dec_group;
 
   for (genvar lane = 0; lane < PLM_NDEC; lane++) begin : g_dec
-    // Carry the group facts on lane 0 only, beside the syndromes of every lane
-    localparam int unsigned LaneTagW = lane == 0 ? TagW : SynBits;
+    localparam int unsigned TagW = lane == 0 ? HeadBits : LaneBits;
 
-    logic [LaneTagW-1:0] tag_in;
-    logic [LaneTagW-1:0] tag_out;
+    logic [TagW-1:0] tag_in;
+    logic [TagW-1:0] tag_out;
 
-    if (lane == 0) begin : g_info
-      assign tag_in   = {fifo_q[0].info, fifo_q[0].data[lane]};
-      assign dec_info = tag_out[TagW-1:SynBits];
-    end else begin : g_syn
-      assign tag_in = fifo_q[0].data[lane];
+    if (lane == 0) begin : g_head
+      assign tag_in   = {info_q[PLM_STORE_READ_LATENCY-1], read_merged[lane], read_data[lane]};
+      assign dec_info = tag_out[HeadBits-1:LaneBits];
+    end else begin : g_lane
+      assign tag_in = {read_merged[lane], read_data[lane]};
     end
 
     plm_bch_dec #(
-        .TAG_W(LaneTagW)
+        .TAG_W(TagW)
     ) u_dec (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .enable_i(enable),
-        .valid_i (fifo_count_q != '0),
-        .code_i  (fifo_q[0].info.code),
-        .syn_i   (fifo_q[0].data[lane]),
+        .enable_i(1'b1),
+        .valid_i (read_valid),
+        .code_i  (info_q[PLM_STORE_READ_LATENCY-1].code),
+        .syn_i   (read_data[lane]),
         .tag_i   (tag_in),
         .valid_o (dec_valid[lane]),
         .code_o  (dec_code[lane]),
@@ -210,69 +170,72 @@ module plm_rx_decode
         .result_o(dec_result[lane])
     );
 
-    assign dec_issue[lane] = tag_out[SynBits-1:0];
+    assign dec_merged[lane] = tag_out[SynBits];
+    assign dec_issue[lane]  = tag_out[SynBits-1:0];
 
     `PLM_ASSERT(LaneInStep, clk_i, rst_ni, dec_valid[lane] == dec_valid[0])
     `PLM_ASSERT(LaneCode, clk_i, rst_ni, dec_valid[lane] |-> dec_code[lane] == dec_info.code)
   end
 
-  // Route corrections to the store and the window memory
-  plm_flip_t flip[FLIP_LANES];
-
-  plm_corr_router #(
-      .FLIP_LANES(FLIP_LANES)
-  ) u_router (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .dec_valid_i      (dec_valid[0]),
-      .dec_result_i     (dec_result),
-      .dec_issue_i      (dec_issue),
-      .dec_info_i       (dec_info),
-      .push_ready_i     (push_ready),
-      .flip_ready_i     (flip_ready_i),
-      .enable_o         (enable),
-      .push_o           (push),
-      .writeback_o      (writeback),
-      .writeback_slot_o (writeback_slot),
-      .writeback_group_o(writeback_group),
-      .writeback_data_o (writeback_data),
-      .flip_o           (flip),
-      .stage_valid_o    (router_stage_valid),
-      .register_empty_o (register_empty),
-      .flips_empty_o    (flips_empty)
-  );
-
   always_comb begin
-    for (int unsigned lane = 0; lane < FLIP_LANES; lane++) begin
-      flip_valid_o[lane] = flip[lane].valid;
-      flip_slot_o[lane] = 3'(flip[lane].block);
-      flip_halfrow_o[lane] = 10'(flip[lane].halfrow);
-      flip_mask_o[lane] = 240'(flip[lane].mask);
-    end
+    dec_group.info   = dec_info;
+    dec_group.merged = dec_merged;
+    dec_group.issue  = dec_issue;
+    dec_group.result = dec_result;
   end
 
-  // Count groups between issue and the router register
-  logic [InflightW-1:0] inflight_q;
+  // Route corrections to the store and the window memory
+  plm_corr_router u_router (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .dec_valid_i    (dec_valid[0]),
+      .dec_group_i    (dec_group),
+      .credit_return_o(credit_return),
+      .retire_o       (retire),
+      .backlog_o      (router_backlog),
+      .writeback_o    (writeback),
+      .upd_o          (upd),
+      .upd_room_i     (upd_room),
+      .flip_o         (flip_o),
+      .flip_room_i    (flip_room_i),
+      .hold_o         (router_hold_o),
+      .extra_o        (router_extra_o)
+  );
+
+  // Follow credits, the router input FIFO and the groups in flight
+  logic [CountW-1:0] credits_used_q;
+  logic [CountW-1:0] fifo_fill_q;
+  logic [CountW-1:0] inflight_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      credits_used_q <= '0;
+      fifo_fill_q <= '0;
       inflight_q <= '0;
     end else begin
-      inflight_q <= inflight_q + InflightW'(issue) - InflightW'(writeback);
+      credits_used_q <= credits_used_q + CountW'(issue) - CountW'(credit_return);
+      fifo_fill_q <= fifo_fill_q + CountW'(dec_valid[0]) - CountW'(credit_return);
+      inflight_q <= inflight_q + CountW'(issue) - CountW'(retire);
     end
   end
 
-  assign drained = inflight_q == '0 && register_empty;
-  assign idle = drained && flips_empty && store_idle;
-  assign freeze_o = !enable;
+  logic unused_idle;
+  assign unused_idle = store_idle;
 
-  `PLM_ASSERT(FifoNeverOverflows, clk_i, rst_ni, fifo_count_q <= 2'd2)
-  `PLM_ASSERT(FifoRoomForRead, clk_i, rst_ni, read_valid_q |-> fifo_count_q < 2'd2 || fifo_pop)
-  `PLM_ASSERT(InflightBounded, clk_i, rst_ni, 32'(inflight_q) <= IssueToRegister + 1)
-  `PLM_ASSERT(RouterStageCounted, clk_i, rst_ni, router_stage_valid |-> inflight_q != '0)
-  `PLM_ASSERT(DepartingAfterBoundary, clk_i, rst_ni, boundary_i |-> ##3 departing_valid_o)
-  `PLM_ASSERT_INIT(
-      DeadlineLeavesPass,
-      IssueDeadline > PLM_WIN_PAIRS * PLM_GROUP_CYCLES + (PLM_WIN_PAIRS - 1) * (IssueToRegister + 1))
+  `PLM_ASSERT(CreditsNeverNegative, clk_i, rst_ni, credit_return |-> credits_used_q != '0)
+  `PLM_ASSERT(CreditsWithinDepth, clk_i, rst_ni, 32'(credits_used_q) <= PLM_ROUTER_FIFO_DEPTH)
+  `PLM_ASSERT(IssueHoldsCredit, clk_i, rst_ni,
+              issue |-> 32'(credits_used_q) < PLM_ROUTER_FIFO_DEPTH || credit_return)
+  `PLM_ASSERT(RouterFifoNeverOverflows, clk_i, rst_ni,
+              32'(fifo_fill_q) + 32'(dec_valid[0]) <= PLM_ROUTER_FIFO_DEPTH + 32'(credit_return))
+  `PLM_ASSERT(RouterFifoNeverUnderflows, clk_i, rst_ni,
+              credit_return |-> fifo_fill_q != '0 || dec_valid[0])
+  `PLM_ASSERT(RetireOfIssuedGroup, clk_i, rst_ni, retire |-> inflight_q != '0)
+  `PLM_ASSERT(PairAfterPreviousRetired, clk_i, rst_ni,
+              issue && issue_group == '0 |-> inflight_q == '0)
+  `PLM_ASSERT(LoopEmptyMeansNoneInFlight, clk_i, rst_ni, loop_empty |-> inflight_q == '0)
+  `PLM_ASSERT(ReadAfterIssue, clk_i, rst_ni, issue |-> ##PLM_STORE_READ_LATENCY read_valid)
+  `PLM_ASSERT(NoReadWithoutIssue, clk_i, rst_ni, !issue |-> ##PLM_STORE_READ_LATENCY !read_valid)
+  `PLM_ASSERT(SummaryAfterBoundary, clk_i, rst_ni, boundary_i |=> !summary_taken)
 
 endmodule

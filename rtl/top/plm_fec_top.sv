@@ -38,7 +38,7 @@ module plm_fec_top
   plm_code_e                                           tx_code_next;
   plm_tx_stat_t                                        tx_stat;
   plm_rx_stat_t                                        rx_stat;
-  logic         [              2:0]                    rx_passes;
+  logic         [ PLM_PASSES_W-1:0]                    rx_passes;
   logic         [PLM_CNT_COUNT-1:0][PLM_CNT_INC_W-1:0] cnt_inc;
 
   plm_regfile u_regfile (

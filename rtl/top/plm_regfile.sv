@@ -24,13 +24,13 @@ module plm_regfile
     output plm_code_e                                           tx_code_next_o,
     input  plm_tx_stat_t                                        tx_stat_i,
     input  plm_rx_stat_t                                        rx_stat_i,
-    output logic         [              2:0]                    rx_passes_o,
+    output logic         [ PLM_PASSES_W-1:0]                    rx_passes_o,
     input  logic         [PLM_CNT_COUNT-1:0][PLM_CNT_INC_W-1:0] cnt_inc_i
 );
 
   localparam int unsigned DataW = 32;
   localparam int unsigned CntW = 32;
-  localparam int unsigned PassesW = 3;
+  localparam int unsigned PassesW = PLM_PASSES_W;
   localparam logic [CntW-1:0] CntMax = '1;
   localparam logic [PassesW-1:0] PassesMax = PassesW'(PLM_WIN_PAIRS);
   localparam logic [PLM_ROW_W-1:0] LastIndex = PLM_ROW_W'(PLM_N - 1);
@@ -93,7 +93,8 @@ module plm_regfile
     SelCntFailedCw,
     SelCntBadBlocks,
     SelCntSlips,
-    SelCntSkipped
+    SelCntSkipped,
+    SelCntLatePasses
   } reg_sel_e;
 
   function automatic reg_sel_e decode_address(logic [PLM_APB_AW-1:0] word_address);
@@ -115,13 +116,15 @@ module plm_regfile
       PLM_REG_CNT_BAD_BLOCKS: return SelCntBadBlocks;
       PLM_REG_CNT_SLIPS: return SelCntSlips;
       PLM_REG_CNT_SKIPPED: return SelCntSkipped;
+      PLM_REG_CNT_LATE_PASSES: return SelCntLatePasses;
       default: return SelNone;
     endcase
   endfunction
 
   function automatic logic is_read_only(reg_sel_e sel);
     return sel inside {SelId, SelTxStatus, SelRxStatus, SelCntCorrOnes, SelCntCorrZeros,
-                       SelCntFailedCw, SelCntBadBlocks, SelCntSlips, SelCntSkipped};
+                       SelCntFailedCw, SelCntBadBlocks, SelCntSlips, SelCntSkipped,
+                       SelCntLatePasses};
   endfunction
 
   // Track APB phases
@@ -463,6 +466,7 @@ module plm_regfile
       SelCntBadBlocks: read_data = snap_q[PLM_CNT_BAD_BLOCKS];
       SelCntSlips: read_data = snap_q[PLM_CNT_SLIPS];
       SelCntSkipped: read_data = snap_q[PLM_CNT_SKIPPED];
+      SelCntLatePasses: read_data = snap_q[PLM_CNT_LATE_PASSES];
       default: read_data = '0;
     endcase
   end

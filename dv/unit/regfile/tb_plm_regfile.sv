@@ -10,7 +10,7 @@ module tb_plm_regfile;
   localparam logic [31:0] AllOnes = '1;
   localparam logic [31:0] CounterMax = '1;
   localparam int unsigned CounterStepsToMax = 32'hFFFF_FFFF / 255;
-  localparam int unsigned RegisterCount = 17;
+  localparam int unsigned RegisterCount = 18;
 
   // Register table of the specification
   typedef enum int unsigned {
@@ -47,6 +47,7 @@ module tb_plm_regfile;
     registers[14] = '{"RX_CNT_BAD_BLOCKS", 12'h03C, AccessRo, 32'h0};
     registers[15] = '{"RX_CNT_SLIPS", 12'h040, AccessRo, 32'h0};
     registers[16] = '{"RX_CNT_SKIPPED", 12'h044, AccessRo, 32'h0};
+    registers[17] = '{"RX_CNT_LATE_PASSES", 12'h048, AccessRo, 32'h0};
   end
 
   // Addresses and bits used by the directed checks
@@ -341,7 +342,7 @@ module tb_plm_regfile;
 
   task automatic test_access_types();
     int requests_before;
-    logic [11:0] undefined[7] = '{12'h02C, 12'h048, 12'h04C, 12'h080, 12'h100, 12'h800, 12'hFFC};
+    logic [11:0] undefined[7] = '{12'h02C, 12'h04C, 12'h050, 12'h080, 12'h100, 12'h800, 12'hFFC};
 
     $display("regfile: read-only registers refuse writes");
     foreach (registers[index]) begin

@@ -490,26 +490,33 @@ module tb_plm_rx_core;
   // Follow the decode passes
   longint pass_start = 0;
   longint pass_cycles = 0;
-  longint pass_freeze = 0;
+  longint pass_hold = 0;
+  longint pass_extra = 0;
   longint longest_pass = 0;
-  longint most_freeze = 0;
+  longint most_hold = 0;
+  longint most_extra = 0;
   longint skipped_groups = 0;
+  longint late_passes = 0;
   bit pass_was_busy = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dut.u_rx_core.u_decode.boundary_i) begin
-        pass_start  = edge_count;
-        pass_freeze = 0;
+        pass_start = edge_count;
+        pass_hold  = 0;
+        pass_extra = 0;
       end
-      if (u_dut.u_rx_core.u_decode.pass_busy_o && u_dut.u_rx_core.u_decode.freeze_o) pass_freeze++;
+      if (u_dut.u_rx_core.u_decode.router_hold_o) pass_hold++;
+      if (u_dut.u_rx_core.u_decode.router_extra_o) pass_extra++;
       if (pass_was_busy && !u_dut.u_rx_core.u_decode.pass_busy_o) begin
         pass_cycles = edge_count - pass_start;
         if (pass_cycles > longest_pass) longest_pass = pass_cycles;
-        if (pass_freeze > most_freeze) most_freeze = pass_freeze;
+        if (pass_hold > most_hold) most_hold = pass_hold;
+        if (pass_extra > most_extra) most_extra = pass_extra;
       end
       pass_was_busy = u_dut.u_rx_core.u_decode.pass_busy_o;
       skipped_groups += longint'(u_dut.u_rx_core.u_decode.skipped_inc_o);
+      late_passes += longint'(u_dut.u_rx_core.u_decode.late_pass_o);
     end
   end
 
@@ -587,6 +594,10 @@ module tb_plm_rx_core;
 
     // Assert the reset with an edge before the first clock, so every flop and RAM
     // enable is cleared before the macros sample their ports
+    // It falls twice because the soft-reset nets inside the block start from random values,
+    // and a net that is already low at the first fall gives the asynchronous reset no event.
+    #1 rst_n = 1'b0;
+    #1 rst_n = 1'b1;
     #1 rst_n = 1'b0;
 
     // Hold the reset long enough that assertions looking back never see the power-up state
@@ -645,8 +656,8 @@ module tb_plm_rx_core;
     read_reg(PLM_REG_CNT_CORR_ZEROS, corr_zeros);
     read_reg(PLM_REG_CNT_FAILED_CW, data);
     $display(
-        "decode: longest pass %0d cycles, most freeze cycles in a pass %0d, %0d skipped groups",
-        longest_pass, most_freeze, skipped_groups);
+        "decode: longest pass %0d cycles, most router hold and extra cycles in a pass %0d and %0d, %0d skipped groups, %0d late passes",
+        longest_pass, most_hold, most_extra, skipped_groups, late_passes);
     $display(
         "channel: %0d errors to one, %0d to zero; RX_CNT_CORR_ONES %0d, RX_CNT_CORR_ZEROS %0d, RX_CNT_FAILED_CW %0d",
         errors_to_one, errors_to_zero, corr_ones, corr_zeros, data);
@@ -655,6 +666,10 @@ module tb_plm_rx_core;
     if (data != skipped_groups)
       fail($sformatf("RX_CNT_SKIPPED %0d, decoder reported %0d", data, skipped_groups));
     if (skipped_groups != 0) fail("groups skipped");
+    read_reg(PLM_REG_CNT_LATE_PASSES, data);
+    if (data != late_passes)
+      fail($sformatf("RX_CNT_LATE_PASSES %0d, decoder reported %0d", data, late_passes));
+    if (late_passes != 0) fail("late passes");
     // A bit that is flipped back later counts once in each counter, so only the
     // difference and the lower bounds are exact
     // Blocks taken across a slip or loss are decoded before they are flushed,

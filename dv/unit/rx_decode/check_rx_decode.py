@@ -15,10 +15,19 @@ from plm_model import frame, gf  # noqa: E402
 N = frame.N
 M = gf.M
 HALF = N // 2
+FLIP_BYTE = 8
 BLOCK_SLOTS = 8
-PAIR_SLOTS = 7
+PAIR_SLOTS = 8
 PERIOD = frame.WORDS
 MAX_REPORTED = 5
+
+# The deframer takes its verdict 11 cycles after the boundary on a continuous line, and records
+# the summary one cycle after it arrives
+SUMMARY_LIMIT = 10
+
+# Fields of a pass record, in the order the testbench writes them
+PASS_FIELDS = ("end", "last_issue", "hold", "extra", "skipped", "late", "summary", "router_fifo", "store_fifo",
+               "flip_fifo")
 
 
 def pack(syn):
@@ -34,7 +43,7 @@ class Trace:
     def __init__(self, path):
         self.stimulus = None
         self.flips = defaultdict(list)
-        self.departing = defaultdict(list)
+        self.summaries = defaultdict(list)
         self.store = defaultdict(dict)
         self.busy_at_dump = {}
         self.stats = {}
@@ -48,21 +57,22 @@ class Trace:
             kind = fields[0]
             if kind == "stimulus":
                 self.stimulus = fields[1]
-            elif kind == "F":
-                self.flips[int(fields[1])].append((int(fields[2]), int(fields[3]), int(fields[4], 16)))
-            elif kind == "D":
-                self.departing[int(fields[1])].append(tuple(int(value) for value in fields[2:5]))
-            elif kind == "S":
+            elif kind == "F" and len(fields) == 6:
+                self.flips[int(fields[1])].append(
+                    (int(fields[2]), int(fields[3]), int(fields[4]), int(fields[5], 16)))
+            elif kind == "D" and len(fields) == 6:
+                self.summaries[int(fields[1])].append(tuple(int(value) for value in fields[2:6]))
+            elif kind == "S" and len(fields) == 3 + N:
                 self.store[int(fields[1])][int(fields[2])] = [int(value, 16) for value in fields[3:]]
-            elif kind == "B":
+            elif kind == "B" and len(fields) == 3:
                 self.busy_at_dump[int(fields[1])] = int(fields[2])
-            elif kind == "P":
-                self.stats[int(fields[1])] = tuple(int(value) for value in fields[2:7])
-            elif kind == "C":
+            elif kind == "P" and len(fields) == 2 + len(PASS_FIELDS):
+                self.stats[int(fields[1])] = dict(zip(PASS_FIELDS, (int(value) for value in fields[2:])))
+            elif kind == "C" and len(fields) == 3:
                 self.coverage[fields[1]] = int(fields[2])
             elif kind == "E":
                 self.errors.append(line)
-            elif kind == "END":
+            elif kind == "END" and len(fields) == 1:
                 self.complete = True
             else:
                 raise ValueError(f"line {number} not understood: {line}")
@@ -84,7 +94,12 @@ def main():
         if len(failures) <= 40:
             print(f"  FAIL {text}", flush=True)
 
-    trace = Trace(out / "trace.txt")
+    try:
+        trace = Trace(out / "trace.txt")
+    except (OSError, ValueError) as error:
+        print(f"trace not readable: {error}")
+        print("TEST FAILED")
+        return 1
     if trace.stimulus is None or not trace.complete:
         print("trace is incomplete")
         print("TEST FAILED")
@@ -106,51 +121,62 @@ def main():
     def pair_marked(newer):
         return newer - 1 < -1 or (newer - 1) in marked or newer in marked
 
+    def nonzero_codewords(newer):
+        syn = gf.syndromes(frame.codewords(data[newer - 1], data[newer]))
+        return int((~gf.syndrome_zero(syn, codes[newer])).sum())
+
     skipped_before = 0
     compared = 0
+    stores_compared = 0
     flips_total = 0
     repeated = 0
+    late_dumps = 0
     for period in range(count):
         if period not in trace.stats:
             fail(f"period {period}: no pass statistics")
             continue
+        print(f"period {period}: {len(trace.flips.get(period, []))} flip entries, "
+              f"pass ends at cycle {trace.stats[period]['end']}", flush=True)
 
-        # Summary of the departing pair before this period's pass
-        departing = period - 6
-        reports = trace.departing.get(period, [])
+        # Summaries of the departing and draining pairs before this period's pass
+        reports = trace.summaries.get(period, [])
         if len(reports) != 1:
-            fail(f"period {period}: {len(reports)} departing summaries")
-        elif departing >= 0:
-            syn = gf.syndromes(frame.codewords(data[departing - 1], data[departing]))
-            nonzero = int((~gf.syndrome_zero(syn, codes[departing])).sum())
-            want = (int(nonzero != 0), 0 if pair_marked(departing) else nonzero)
-            if reports[0][:2] != want:
-                fail(f"period {period}: departing (nonzero, failed) {reports[0]}, expected {want}")
-            if skipped_before == 0 and not pair_marked(departing):
-                model_failed = int(expected["failed"][period])
-                if model_failed != want[1]:
-                    fail(f"period {period}: model counts {model_failed} failed codewords, data gives {want[1]}")
+            fail(f"period {period}: {len(reports)} summaries")
+        else:
+            nonzero, failed, draining_nonzero, delay = reports[0]
+            departing = period - 6
+            if departing >= 0:
+                count_nonzero = nonzero_codewords(departing)
+                want = (int(count_nonzero != 0), 0 if pair_marked(departing) else count_nonzero)
+                if (nonzero, failed) != want:
+                    fail(f"period {period}: departing pair {departing} (nonzero, failed) {(nonzero, failed)}, "
+                         f"expected {want}")
+                if skipped_before == 0 and not pair_marked(departing):
+                    model_failed = int(expected["failed"][period])
+                    if model_failed != want[1]:
+                        fail(f"period {period}: model counts {model_failed} failed codewords, data gives {want[1]}")
+            draining = period - 7
+            if draining >= 0:
+                want_draining = int(nonzero_codewords(draining) != 0)
+                if draining_nonzero != want_draining:
+                    fail(f"period {period}: draining pair {draining} nonzero {draining_nonzero}, "
+                         f"expected {want_draining}")
+            if delay > SUMMARY_LIMIT:
+                fail(f"period {period}: summary {delay} cycles after the boundary, limit {SUMMARY_LIMIT}")
 
-        # Summary of the pair whose slot is cleared for the new forming pair
-        cleared = period - 7
-        if len(reports) == 1 and cleared >= 0:
-            syn = gf.syndromes(frame.codewords(data[cleared - 1], data[cleared]))
-            want_cleared = int(bool((~gf.syndrome_zero(syn, codes[cleared])).any()))
-            if len(reports[0]) < 3 or reports[0][2] != want_cleared:
-                fail(f"period {period}: cleared pair {cleared} summary {reports[0][2:]}, expected {want_cleared}")
-
-        # Net flips of the pass against the model
+        # Net flips of the pass against the model, until a pass skips groups
         # A miscorrection can be undone later in the same pass, so a bit may flip twice.
         counts = defaultdict(int)
-        for slot, halfrow, mask in trace.flips.get(period, []):
+        for slot, halfrow, byte, mask in trace.flips.get(period, []):
             block = block_of_slot(period, slot)
             row, half = divmod(halfrow, 2)
-            for bit in range(HALF):
+            for bit in range(FLIP_BYTE):
                 if mask >> bit & 1:
-                    counts[(block, row, half * HALF + bit)] += 1
+                    counts[(block, row, half * HALF + FLIP_BYTE * byte + bit)] += 1
         made = {cell for cell, times in counts.items() if times % 2}
         repeated += sum(1 for times in counts.values() if times > 1)
         flips_total += sum(counts.values())
+        skipped_before += trace.stats[period]["skipped"]
         if skipped_before == 0:
             compared += 1
             missing = sorted(model_flips[period] - made)
@@ -167,45 +193,62 @@ def main():
                 data[block][row, column] ^= 1
 
         # Stored syndromes against the data plus the flips so far
-        if trace.busy_at_dump.get(period, 1):
-            fail(f"period {period}: pass still busy one cycle before the boundary")
-        image = trace.store.get(period, {})
-        for slot in range(PAIR_SLOTS):
-            newer = pair_newer(period, slot)
-            if newer == period or newer < 0:
-                continue
-            stored = image.get(slot)
-            if stored is None or len(stored) != N:
-                fail(f"period {period}: no store image of slot {slot}")
-                continue
-            want = pack(gf.syndromes(frame.codewords(data[newer - 1], data[newer])))
-            wrong = np.nonzero(np.array(stored, dtype=np.int64) != want)[0]
-            if wrong.size:
-                fail(f"period {period}: pair {newer} (slot {slot}) has {wrong.size} wrong entries, "
-                     f"first codewords {wrong[:MAX_REPORTED].tolist()}")
-
-        skipped_before += trace.stats[period][3]
+        # A pass still in flight at the last edge of its period has not written all of its
+        # groups, so its store image is left out and the pass counted.
+        if period not in trace.busy_at_dump:
+            fail(f"period {period}: no store image")
+        elif trace.busy_at_dump[period]:
+            late_dumps += 1
+            print(f"period {period}: pass still in flight at the last edge, store not compared")
+        else:
+            stores_compared += 1
+            image = trace.store.get(period, {})
+            for slot in range(PAIR_SLOTS):
+                newer = pair_newer(period, slot)
+                if newer == period or newer < 0:
+                    continue
+                stored = image.get(slot)
+                if stored is None:
+                    fail(f"period {period}: no store image of slot {slot}")
+                    continue
+                want = pack(gf.syndromes(frame.codewords(data[newer - 1], data[newer])))
+                wrong = np.nonzero(np.array(stored, dtype=np.int64) != want)[0]
+                if wrong.size:
+                    fail(f"period {period}: pair {newer} (slot {slot}) has {wrong.size} wrong entries, "
+                         f"first codewords {wrong[:MAX_REPORTED].tolist()}")
 
     for line in trace.errors:
         fail(line)
 
     # Pass statistics
-    ends = [trace.stats[period][1] for period in trace.stats]
-    freezes = [trace.stats[period][2] for period in trace.stats]
-    skipped = sum(trace.stats[period][3] for period in trace.stats)
-    tails = [trace.stats[period][1] - trace.stats[period][4] for period in trace.stats if trace.stats[period][4]]
+    stats = [trace.stats[period] for period in sorted(trace.stats)]
+    ends = [entry["end"] for entry in stats]
+    issues = [entry["last_issue"] for entry in stats]
+    skipped = sum(entry["skipped"] for entry in stats)
+    late = sum(entry["late"] for entry in stats)
+    delays = [entry["summary"] for entry in stats]
     print(f"flips checked: {flips_total} bits over {count} passes, {compared} compared with the model, "
           f"{repeated} bits flipped more than once in a pass")
-    print(f"longest pass: ends at cycle {max(ends)} of {PERIOD}, at most {max(tails, default=0)} cycles "
-          f"after its last issue")
-    print(f"freeze cycles: {sum(freezes)} in all, at most {max(freezes)} in one pass")
-    print(f"skipped groups: {skipped}")
+    print(f"store compared at {stores_compared} boundaries, {late_dumps} left out for a pass in flight")
+    print(f"latest pass end: cycle {max(ends)} of {PERIOD}, latest issue: cycle {max(issues)}")
+    print(f"router hold cycles: at most {max(entry['hold'] for entry in stats)} in a pass, "
+          f"extra cycles: at most {max(entry['extra'] for entry in stats)} in a pass")
+    print(f"deepest router input FIFO {max(entry['router_fifo'] for entry in stats)}, "
+          f"store bank FIFO {max(entry['store_fifo'] for entry in stats)}, "
+          f"flip FIFO {max(entry['flip_fifo'] for entry in stats)}")
+    print(f"summaries at most {max(delays)} cycles after the boundary, limit {SUMMARY_LIMIT}")
+    print(f"skipped groups: {skipped}, late passes: {late}")
     for name, value in sorted(trace.coverage.items()):
         print(f"coverage {name}: {value}")
-    if meta["require_no_skip"] and skipped:
-        fail(f"{skipped} groups skipped where none may be")
+    if meta["require_no_skip"]:
+        if skipped:
+            fail(f"{skipped} groups skipped where none may be")
+        if late or late_dumps:
+            fail(f"{late} late passes and {late_dumps} passes in flight at the boundary where none may be")
     for name in meta["coverage"]:
-        if trace.coverage.get(name, 0) == 0:
+        if name not in trace.coverage:
+            fail(f"coverage point {name} is not reported by the testbench")
+        elif trace.coverage[name] == 0:
             fail(f"coverage point {name} never hit")
 
     print(f"{len(failures)} failures")

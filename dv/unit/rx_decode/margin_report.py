@@ -7,18 +7,26 @@ import sys
 
 import numpy as np
 
-# Issue stops at this cycle after the boundary, and the next boundary follows 450 cycles after it
-ISSUE_DEADLINE = 406
+# The next boundary follows 450 cycles after a boundary, and a pass must be empty one cycle earlier
 PERIOD = 450
+# The deframer needs the pair summaries within this many cycles of the boundary
+SUMMARY_LIMIT = 10
 
-PASS_LINE = re.compile(r"decode pass (\d+): (\d+) cycles, last issue at cycle (\d+), "
-                       r"(\d+) freeze cycles, (\d+) skipped groups$")
+PASS_LINE = re.compile(r"decode pass (\d+): ends at cycle (\d+), last issue at cycle (\d+), "
+                       r"(\d+) hold cycles, (\d+) extra cycles, (\d+) skipped groups, (\d+) late$")
 CHECK_LINE = re.compile(r"syndrome check: (\d+) boundaries, (\d+) pairs compared, (\d+) left for queued flips$")
+SUMMARY_LINE = re.compile(r"pair summaries: at most (\d+) cycles after the boundary$")
+LATE_LINE = re.compile(r"late passes: (\d+) reported, (\d+) boundaries with groups in flight$")
+
+# Fields of a pass record of the decode loop testbench, after the period
+TRACE_FIELDS = 10
 
 
 def read_log(path):
+    """Pass lines of the store check bound into the receive core."""
     passes = []
     checks = None
+    delay = None
     problems = []
     for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
         line = line.strip()
@@ -34,12 +42,25 @@ def read_log(path):
                 problems.append(f"{path}:{number}: summary not understood: {line}")
                 continue
             checks = tuple(int(value) for value in match.groups())
-    return passes, checks, problems
+        elif line.startswith("late passes:"):
+            match = LATE_LINE.search(line)
+            if match is None:
+                problems.append(f"{path}:{number}: late pass count not understood: {line}")
+            elif int(match.group(2)):
+                problems.append(f"{path}: {match.group(2)} boundaries with groups of a late pass in flight")
+        elif line.startswith("pair summaries:"):
+            match = SUMMARY_LINE.search(line)
+            if match is None:
+                problems.append(f"{path}:{number}: summary timing not understood: {line}")
+                continue
+            delay = int(match.group(1))
+    return passes, checks, delay, problems
 
 
 def read_trace(path):
-    """Pass records of the decode loop testbench, whose end is the last busy cycle."""
+    """Pass records of the decode loop testbench."""
     passes = []
+    delay = 0
     problems = []
     ended = False
     for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
@@ -48,15 +69,18 @@ def read_trace(path):
             ended = True
         if not fields or fields[0] != "P":
             continue
-        if len(fields) != 7:
+        if len(fields) != TRACE_FIELDS + 2:
             problems.append(f"{path}:{number}: pass record not understood: {line}")
             continue
-        _, _, last_busy, freeze, skipped, last_issue = (int(value) for value in fields[1:])
-        if last_busy:
-            passes.append((last_busy + 1, last_issue, freeze, skipped))
+        end, last_issue, hold, extra, skipped, late, summary, _, _, _ = (int(value) for value in fields[2:])
+        delay = max(delay, summary)
+        if end:
+            passes.append((end, last_issue, hold, extra, skipped, late))
+        elif skipped or late:
+            passes.append((0, 0, hold, extra, skipped, late))
     if not ended:
         problems.append(f"{path}: trace ends before its END line")
-    return passes, problems
+    return passes, delay, problems
 
 
 def spread(name, values, unit):
@@ -88,15 +112,16 @@ def main():
     # Gather the passes of every run
     failures = []
     passes = []
+    delays = []
     for folder in folders:
         log = folder / "sim.log"
         trace = folder / "trace.txt"
         if not log.exists():
             failures.append(f"{log} is missing")
             continue
-        found, checks, problems = read_log(log)
+        found, checks, delay, problems = read_log(log)
         if not found and trace.exists():
-            found, problems = read_trace(trace)
+            found, delay, problems = read_trace(trace)
             checks = ()
         failures += problems
         print(f"{folder.name}: {len(found)} passes", flush=True)
@@ -111,29 +136,43 @@ def main():
                   f"{checks[2]} left for queued flips")
             if checks[1] == 0:
                 failures.append(f"{log}: the syndrome check compared no pair")
+        if delay is None:
+            failures.append(f"{log} has no pair summary timing")
+        else:
+            delays.append(delay)
         passes += found
 
     # Summarise the passes that issued at least one group
-    if passes:
-        busy = [entry for entry in passes if entry[1] > 0]
-        lengths = [entry[0] for entry in busy]
+    busy = [entry for entry in passes if entry[1] > 0]
+    if busy:
+        ends = [entry[0] for entry in busy]
         issues = [entry[1] for entry in busy]
-        freezes = [entry[2] for entry in busy]
-        skipped = sum(entry[3] for entry in passes)
-        print(f"{len(busy)} passes that issued, period {PERIOD} cycles, issue deadline cycle {ISSUE_DEADLINE}")
-        spread("pass length", lengths, "cycles")
+        holds = [entry[2] for entry in busy]
+        extras = [entry[3] for entry in busy]
+        skipped = sum(entry[4] for entry in passes)
+        late = sum(entry[5] for entry in passes)
+        print(f"{len(busy)} passes that issued, period {PERIOD} cycles")
+        spread("pass end", ends, "cycles")
         spread("last issue", issues, "cycles")
-        spread("freeze cycles in a pass", freezes, "")
-        histogram("pass length", lengths, 10)
-        histogram("freeze cycles in a pass", freezes, 5)
-        print(f"closest approach: last issue {ISSUE_DEADLINE - max(issues)} cycles before the deadline, "
-              f"pass end {PERIOD - max(lengths)} cycles before the next boundary")
-        print(f"skipped groups: {skipped}")
+        spread("router hold cycles in a pass", holds, "")
+        spread("router extra cycles in a pass", extras, "")
+        histogram("pass end", ends, 10)
+        histogram("router extra cycles in a pass", extras, 2)
+        print(f"closest approach: pass end {PERIOD - 1 - max(ends)} cycles before the last edge of the period")
+        print(f"skipped groups: {skipped}, late passes: {late}")
         if skipped:
             failures.append(f"{skipped} groups skipped")
-        late = sum(1 for length in lengths if length >= PERIOD)
         if late:
-            failures.append(f"{late} passes still busy at the next boundary")
+            failures.append(f"{late} late passes")
+        overrun = sum(1 for end in ends if end >= PERIOD - 1)
+        if overrun:
+            failures.append(f"{overrun} passes still in flight at the next boundary")
+    elif passes or not failures:
+        failures.append("no pass issued a group")
+    if delays:
+        print(f"pair summaries at most {max(delays)} cycles after the boundary, limit {SUMMARY_LIMIT}")
+        if max(delays) > SUMMARY_LIMIT:
+            failures.append(f"pair summary {max(delays)} cycles after the boundary")
 
     for text in failures:
         print(f"  FAIL {text}")

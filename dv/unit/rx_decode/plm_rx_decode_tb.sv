@@ -5,13 +5,19 @@ module plm_rx_decode_tb;
   import plm_pkg::*;
   import plm_rx_decode_pkg::*;
 
-  localparam int unsigned FlipLanes = 8;
   localparam int unsigned PeriodCycles = PLM_WORDS;
   localparam int unsigned RowLatency = 5;
   localparam int unsigned MaxPeriods = 64;
   localparam int unsigned Banks = PLM_STORE_BANKS;
-  localparam int unsigned Depth = PLM_STORE_DEPTH;
+  localparam int unsigned FlipBanks = PLM_FLIP_BANKS;
+  localparam int unsigned K = PLM_ROUTE_K;
   localparam int unsigned Lanes = PLM_RX_ROW_LANES;
+  localparam int unsigned Slots = PLM_PAIR_SLOTS;
+  localparam int unsigned MaxErrors = 40;
+
+  // A skip reported this soon after a boundary belongs to the pass that the boundary cut short,
+  // because a pass cannot reach its own deadline this early
+  localparam int unsigned CutReportCycles = 8;
 
   logic clk;
   logic rst_n;
@@ -20,36 +26,34 @@ module plm_rx_decode_tb;
   int unsigned periods;
   plm_code_e block_code[MaxPeriods];
   logic block_marked[MaxPeriods];
-  logic [2:0] period_passes[MaxPeriods];
+  logic [PLM_PASSES_W-1:0] period_passes[MaxPeriods];
   plm_syn_t arrival[MaxPeriods][PLM_N];
   int unsigned row_cycle[PLM_N];
   int unsigned stall_percent;
 
   // Design under test
   logic boundary;
-  logic [2:0] forming_pair;
-  logic [PLM_PAIR_SLOTS-1:0] pair_marked;
-  plm_code_e pair_code[PLM_PAIR_SLOTS];
-  logic [PLM_PAIR_SLOTS-1:0][2:0] pair_older_block;
-  logic [PLM_PAIR_SLOTS-1:0][2:0] pair_newer_block;
-  logic [2:0] passes;
+  plm_pair_slot_t forming_pair;
+  logic [Slots-1:0] pair_marked;
+  plm_code_e pair_code[Slots];
+  plm_block_slot_t pair_older_block[Slots];
+  plm_block_slot_t pair_newer_block[Slots];
+  logic [PLM_PASSES_W-1:0] passes;
   plm_syn_upd_t arrive_upd[Lanes];
-  logic [FlipLanes-1:0] flip_valid;
-  logic [FlipLanes-1:0][2:0] flip_slot;
-  logic [FlipLanes-1:0][9:0] flip_halfrow;
-  logic [FlipLanes-1:0][239:0] flip_mask;
-  logic flip_ready;
-  logic departing_valid;
+  plm_pair_slot_t arrive_slot[Lanes];
+  plm_flip_entry_t flip[FlipBanks][K];
+  logic [FlipBanks-1:0] flip_room;
+  logic summary_valid;
   logic departing_nonzero;
-  logic [8:0] departing_failed;
-  logic cleared_nonzero;
+  logic [PLM_SLOT_CNT_W-1:0] departing_failed;
+  logic draining_nonzero;
   logic [PLM_CNT_INC_W-1:0] skipped_inc;
+  logic late_pass;
   logic pass_busy;
-  logic freeze;
+  logic router_hold;
+  logic router_extra;
 
-  plm_rx_decode #(
-      .FLIP_LANES(FlipLanes)
-  ) dut (
+  plm_rx_decode dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .boundary_i         (boundary),
@@ -60,18 +64,17 @@ module plm_rx_decode_tb;
       .pair_newer_block_i (pair_newer_block),
       .passes_i           (passes),
       .arrive_upd_i       (arrive_upd),
-      .flip_valid_o       (flip_valid),
-      .flip_slot_o        (flip_slot),
-      .flip_halfrow_o     (flip_halfrow),
-      .flip_mask_o        (flip_mask),
-      .flip_ready_i       (flip_ready),
-      .departing_valid_o  (departing_valid),
+      .flip_o             (flip),
+      .flip_room_i        (flip_room),
+      .summary_valid_o    (summary_valid),
       .departing_nonzero_o(departing_nonzero),
       .departing_failed_o (departing_failed),
-      .cleared_nonzero_o  (cleared_nonzero),
+      .draining_nonzero_o (draining_nonzero),
       .skipped_inc_o      (skipped_inc),
+      .late_pass_o        (late_pass),
       .pass_busy_o        (pass_busy),
-      .freeze_o           (freeze)
+      .router_hold_o      (router_hold),
+      .router_extra_o     (router_extra)
   );
 
   initial clk = 1'b0;
@@ -81,155 +84,379 @@ module plm_rx_decode_tb;
   int unsigned period_now;
   int unsigned cycle_now;
   logic running;
+  int unsigned errors;
 
-  // Copy the store at the last edge of a period
-  logic dump_armed;
-  logic dump_busy;
-  plm_syn_t image[Banks][Depth];
-  logic [PLM_PAIR_SLOTS-1:0][PLM_STORE_ROWS-1:0] image_written[Banks];
+  task automatic report_error(string text);
+    errors++;
+    if (errors <= MaxErrors) $display("error: %s", text);
+    $fwrite(trace, "E %s\n", text);
+  endtask
 
-  // Coverage of the access protocol corners
-  int unsigned cov_queue_forward;
-  int unsigned cov_issue_bypass;
-  int unsigned cov_arrival_same_bank;
-  int unsigned cov_arrival_same_entry;
-  int unsigned cov_head_not_merged;
-  int unsigned bank_forward[Banks];
-  int unsigned bank_bypass[Banks];
-  int unsigned bank_arrival_bank[Banks];
-  int unsigned bank_arrival_entry[Banks];
-  int unsigned bank_head_push[Banks];
+  // Follow the groups from issue to retire with the period of their pass
+  // Every group of a pass retires before the next pass reads, so the router outputs of a cycle
+  // belong to the oldest group in flight.
+  int unsigned inflight[$];
+  longint issued_at[$];
+  longint decoded_at[$];
+  longint cycle_count;
+  longint issue_to_retire_least;
+  longint decode_to_retire_least;
+  int unsigned pass_end[MaxPeriods];
+  int unsigned pass_last_issue[MaxPeriods];
+  int unsigned pass_hold[MaxPeriods];
+  int unsigned pass_extra[MaxPeriods];
+  int unsigned pass_skipped[MaxPeriods];
+  int unsigned pass_late[MaxPeriods];
+  int unsigned summary_delay[MaxPeriods];
+  int unsigned summaries[MaxPeriods];
+  int unsigned router_fifo_most[MaxPeriods];
+  int unsigned flip_fifo_most[MaxPeriods];
+  int unsigned store_fifo_most[MaxPeriods];
+  int unsigned router_fifo;
 
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_peek
-    always @(posedge clk) begin
-      if (dump_armed) begin
-        for (int unsigned address = 0; address < Depth; address++) begin
-          image[bank][address] = dut.u_store.g_bank[bank].u_bank.u_ram.mem_q[address];
+  function automatic int unsigned cycles_since(int unsigned period);
+    return (period_now - period) * PeriodCycles + cycle_now;
+  endfunction
+
+  // Keep a store image from the traffic on the store ports
+  // Every update is an XOR, and a plain write-back replaces the entry.
+  plm_syn_t shadow[Slots][PLM_N];
+
+  always @(posedge clk) begin
+    int unsigned codeword;
+    if (rst_n && running) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        if (arrive_upd[lane].valid) begin
+          shadow[arrive_slot[lane]][arrive_upd[lane].codeword] ^= arrive_upd[lane].value;
         end
-        image_written[bank] = dut.u_store.g_bank[bank].u_bank.written_q;
       end
-      if (rst_n) begin
-        if (dut.u_store.g_bank[bank].u_bank.issue_taken_d != '0) bank_forward[bank]++;
-        if (dut.u_store.g_bank[bank].u_bank.issue_i && dut.u_store.g_bank[bank].u_bank.stage_q.valid &&
-            dut.u_store.g_bank[bank].u_bank.stage_q.key == dut.u_store.g_bank[bank].u_bank.issue_key_i) begin
-          bank_bypass[bank]++;
-        end
-        if (dut.u_store.g_bank[bank].u_bank.arrive_q.valid) begin
-          if (dut.u_store.g_bank[bank].u_bank.queue_valid_q != '0 || dut.u_store.push_i[bank][0].valid) begin
-            bank_arrival_bank[bank]++;
-          end
-          for (int unsigned entry = 0; entry < PLM_QUEUE_DEPTH; entry++) begin
-            if (dut.u_store.g_bank[bank].u_bank.queue_valid_q[entry] &&
-                dut.u_store.g_bank[bank].u_bank.queue_key_q[entry] ==
-                dut.u_store.g_bank[bank].u_bank.arrive_q.key) begin
-              bank_arrival_entry[bank]++;
+      if (dut.writeback.valid) begin
+        for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
+          if (dut.writeback.lane_valid[lane]) begin
+            codeword = PLM_NDEC * 32'(dut.writeback.group) + lane;
+            if (dut.writeback.plain[lane]) begin
+              shadow[dut.writeback.slot][codeword] = dut.writeback.value[lane];
+            end else begin
+              shadow[dut.writeback.slot][codeword] ^= dut.writeback.value[lane];
             end
           end
         end
-        for (int unsigned slot = 0; slot < PLM_ROUTER_SLOTS; slot++) begin
-          if (dut.u_store.g_bank[bank].u_bank.push_accept && dut.u_store.push_i[bank][slot].valid &&
-              dut.u_store.g_bank[bank].u_bank.queue_valid_q[dut.u_store.g_bank[bank].u_bank.head_q] &&
-              dut.u_store.g_bank[bank].u_bank.head_key == dut.u_store.push_i[bank][slot].key) begin
-            bank_head_push[bank]++;
-          end
-        end
       end
-    end
-  end
-
-  int unsigned cov_update_merge;
-  int unsigned cov_bank_overflow;
-  int unsigned cov_flip_overflow;
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (dut.u_router.enable_o) begin
-        for (int unsigned index = 0; index < PLM_CANDIDATES; index++) begin
-          if (dut.u_router.derived[index].valid && !dut.u_router.update_leader[index]) begin
-            cov_update_merge++;
-            break;
-          end
-        end
-        if (dut.u_router.update_steps != '0) cov_bank_overflow++;
-        if (dut.u_router.flip_steps != '0) cov_flip_overflow++;
-      end
-    end
-  end
-
-  // Sort frozen cycles by their cause
-  int unsigned freeze_by_bank;
-  int unsigned freeze_by_flip_ready;
-  int unsigned freeze_by_steps;
-
-  always @(posedge clk) begin
-    if (rst_n && !dut.u_router.enable_o) begin
-      if (!dut.u_router.register_clears) freeze_by_bank++;
-      else if (!dut.u_router.flips_clear) freeze_by_flip_ready++;
-      else freeze_by_steps++;
-    end
-  end
-
-  // Measure the store queues from the issue deadline on
-  localparam int unsigned IssueDeadline = 406;
-
-  int unsigned queue_fill[Banks];
-  int unsigned queue_at_deadline;
-  int unsigned queue_deadline_bank;
-  int unsigned queue_after_deadline;
-  int unsigned queue_last_cycle;
-
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_fill
-    assign queue_fill[bank] = $countones(dut.u_store.g_bank[bank].u_bank.queue_valid_q);
-  end
-
-  always @(posedge clk) begin
-    if (running && cycle_now >= IssueDeadline) begin
       for (int unsigned bank = 0; bank < Banks; bank++) begin
-        if (cycle_now == IssueDeadline && queue_fill[bank] > queue_at_deadline) begin
-          queue_at_deadline   = queue_fill[bank];
-          queue_deadline_bank = bank;
+        for (int unsigned entry = 0; entry < K; entry++) begin
+          if (dut.upd[bank][entry].valid) begin
+            codeword = Banks * 32'(dut.upd[bank][entry].key.row) + bank;
+            if (codeword >= PLM_N) begin
+              report_error($sformatf(
+                           "period %0d cycle %0d: update of codeword %0d on bank %0d",
+                           period_now,
+                           cycle_now,
+                           codeword,
+                           bank
+                           ));
+            end else begin
+              shadow[dut.upd[bank][entry].key.slot][codeword] ^= dut.upd[bank][entry].value;
+            end
+          end
         end
-        if (queue_fill[bank] > queue_after_deadline) queue_after_deadline = queue_fill[bank];
-        if (queue_fill[bank] != 0) queue_last_cycle = cycle_now;
+      end
+      if (boundary) begin
+        for (int unsigned codeword_index = 0; codeword_index < PLM_N; codeword_index++) begin
+          shadow[forming_pair][codeword_index] = '0;
+        end
       end
     end
   end
 
-  // Record flips, summaries and pass statistics as the unit reports them
-  int unsigned busy_cycles;
-  int unsigned busy_last;
-  int unsigned issue_last;
-  int unsigned freeze_cycles;
-  int unsigned skipped;
+  // Copy the store RAMs, entry flags and idle flags after the last edge of a period
+  // The copy follows the edge, like the image from the ports, so an update presented at that
+  // edge is either in both or keeps its slot busy. Even pair slots sit in macro 0 and odd ones
+  // in macro 1, 16 addresses a slot.
+  localparam int unsigned Macros = 2;
+  localparam int unsigned MacroDepth = 64;
+  localparam int unsigned SlotRows = 16;
 
-  always @(posedge clk) begin
-    if (running) begin
-      for (int unsigned lane = 0; lane < FlipLanes; lane++) begin
-        if (flip_valid[lane] && flip_ready) begin
-          $fwrite(trace, "F %0d %0d %0d %h\n", period_now, flip_slot[lane], flip_halfrow[lane],
-                  flip_mask[lane]);
+  logic dump_armed;
+  plm_syn_t ram_image[Banks][Macros][MacroDepth];
+  logic [Slots-1:0][PLM_STORE_ROWS-1:0] written_image[Banks];
+  logic [Slots-1:0] slot_idle_image[Banks];
+  int unsigned slots_compared;
+  int unsigned slots_busy;
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_store_tap
+    for (genvar macro = 0; macro < Macros; macro++) begin : g_macro_tap
+      always @(negedge clk) begin
+        if (dump_armed) begin
+          ram_image[bank][macro] = dut.u_store.g_bank[bank].u_bank.g_macro[macro].u_ram.mem_q;
         end
       end
-      if (departing_valid) begin
-        $fwrite(trace, "D %0d %0d %0d %0d\n", period_now, departing_nonzero, departing_failed,
-                cleared_nonzero);
+    end
+    always @(negedge clk) begin
+      if (dump_armed) begin
+        written_image[bank]   = dut.u_store.g_bank[bank].u_bank.written_q;
+        slot_idle_image[bank] = dut.u_store.g_bank[bank].u_bank.slot_idle_o;
       end
-      if (pass_busy) begin
-        busy_cycles <= busy_cycles + 1;
-        busy_last   <= cycle_now;
-        if (freeze) freeze_cycles <= freeze_cycles + 1;
+    end
+  end
+
+  // Read the fill of every store bank FIFO
+  int unsigned store_fill[Banks];
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_fill_tap
+    assign store_fill[bank] = 32'(dut.u_store.g_bank[bank].u_bank.fill_q);
+  end
+
+  // Compare every slot without a queued update with the image from the store ports
+  task automatic compare_store(int unsigned period);
+    int unsigned bank;
+    int unsigned row;
+    int unsigned wrong;
+    plm_syn_t stored;
+    logic idle;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      idle = 1'b1;
+      for (int unsigned index = 0; index < Banks; index++) idle &= slot_idle_image[index][slot];
+      if (!idle) begin
+        slots_busy++;
+        continue;
       end
-      if (dut.issue) issue_last <= cycle_now;
-      skipped <= skipped + skipped_inc;
-      if (boundary && pass_busy) $fwrite(trace, "E %0d pass busy at the boundary\n", period_now);
-      if (dump_armed) dump_busy <= pass_busy;
+      slots_compared++;
+      wrong = 0;
+      for (int unsigned codeword = 0; codeword < PLM_N; codeword++) begin
+        bank = codeword % Banks;
+        row = codeword / Banks;
+        stored = written_image[bank][slot][row] ?
+            ram_image[bank][slot%Macros][SlotRows*(slot/Macros)+row] : '0;
+        if (stored !== shadow[slot][codeword]) begin
+          if (wrong == 0) begin
+            report_error($sformatf(
+                         "period %0d: store slot %0d codeword %0d holds %h, its ports give %h",
+                         period,
+                         slot,
+                         codeword,
+                         stored,
+                         shadow[slot][codeword]
+                         ));
+          end
+          wrong++;
+        end
+      end
+    end
+  endtask
+
+  // Play the window memory: a FIFO a bank that takes every entry and drains one a cycle
+  // The room flag trails the fill by a cycle, as a flag registered from the fill count would.
+  int unsigned flip_fill[FlipBanks];
+  logic [FlipBanks-1:0] room_next;
+  logic stalled;
+
+  // Sort the corrections of every decoded group by store bank and window bank
+  // A group that needs more than K entries of one bank takes extra router cycles, and two
+  // corrections that name one store entry merge into one update.
+  int unsigned update_merges;
+  int unsigned bank_overflows;
+  int unsigned flip_overflows;
+
+  always @(posedge clk) begin
+    int unsigned store_entries[Banks];
+    int unsigned flip_entries[FlipBanks];
+    int unsigned target[$];
+    int unsigned flip_key[$];
+    int unsigned candidates;
+    int unsigned position;
+    int unsigned row;
+    int unsigned column;
+    int unsigned halfrow;
+    int unsigned block;
+    logic crowded;
+    if (rst_n && running && dut.dec_valid[0]) begin
+      target.delete();
+      flip_key.delete();
+      candidates = 0;
+      for (int unsigned bank = 0; bank < Banks; bank++) store_entries[bank] = 0;
+      for (int unsigned bank = 0; bank < FlipBanks; bank++) flip_entries[bank] = 0;
+      for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
+        if (dut.dec_group.result[lane].status == PLM_DEC_CORRECTED) begin
+          for (int unsigned index = 0; index < PLM_T_MAX; index++) begin
+            if (dut.dec_group.result[lane].pos_valid[index]) begin
+              candidates++;
+              position = 32'(dut.dec_group.result[lane].pos[index]);
+              row = PLM_NDEC * 32'(dut.dec_group.info.group) + lane;
+              if (position < PLM_N) begin
+                column = row;
+                row = position;
+                block = 32'(dut.dec_group.info.older_block);
+                if (!(position inside {target})) begin
+                  target.push_back(position);
+                  store_entries[position%Banks]++;
+                end
+              end else begin
+                column = position - PLM_N;
+                block  = 32'(dut.dec_group.info.newer_block);
+                if (!((PLM_N + column) inside {target})) begin
+                  target.push_back(PLM_N + column);
+                  store_entries[column%Banks]++;
+                end
+              end
+              halfrow = 2 * row + 32'(column >= PLM_N / 2);
+              if (!((block * 65536 + halfrow * 32 + (column % (PLM_N / 2)) / 8) inside {flip_key})) begin
+                flip_key.push_back(block * 65536 + halfrow * 32 + (column % (PLM_N / 2)) / 8);
+                flip_entries[(halfrow+16*(block%2))%FlipBanks]++;
+              end
+            end
+          end
+        end
+      end
+      if (candidates > target.size()) update_merges++;
+      crowded = 1'b0;
+      for (int unsigned bank = 0; bank < Banks; bank++) if (store_entries[bank] > K) crowded = 1'b1;
+      if (crowded) bank_overflows++;
+      crowded = 1'b0;
+      for (int unsigned bank = 0; bank < FlipBanks; bank++)
+      if (flip_entries[bank] > K) crowded = 1'b1;
+      if (crowded) flip_overflows++;
+    end
+  end
+
+  // Record flips, groups, summaries and pass statistics as the unit reports them
+  int unsigned issue_pass;
+  int unsigned read_merged_lanes;
+  int unsigned writeback_rmw_lanes;
+  int unsigned hold_cycles;
+  int unsigned extra_cycles;
+  int unsigned credit_waits;
+
+  always @(posedge clk) begin
+    int unsigned owner;
+    int unsigned written;
+    if (rst_n && running) begin
+      if (boundary) issue_pass = period_now;
+      owner = inflight.size() != 0 ? inflight[0] : period_now;
+
+      // Take the flips of the group in the router
+      for (int unsigned bank = 0; bank < FlipBanks; bank++) begin
+        room_next[bank] = int'(PLM_FLIP_FIFO_DEPTH) - int'(flip_fill[bank]) >= int'(PLM_ROOM_MARK);
+        written = 0;
+        for (int unsigned entry = 0; entry < K; entry++) begin
+          if (flip[bank][entry].valid) begin
+            written++;
+            if ((32'(flip[bank][entry].halfrow) + 16 * 32'(flip[bank][entry].block[0])) % FlipBanks != bank) begin
+              report_error($sformatf(
+                           "period %0d cycle %0d: flip of block %0d half-row %0d on bank %0d",
+                           period_now,
+                           cycle_now,
+                           flip[bank][entry].block,
+                           flip[bank][entry].halfrow,
+                           bank
+                           ));
+            end
+            if (flip[bank][entry].mask == '0 || 32'(flip[bank][entry].byte_index) >= PLM_FLIP_BYTES ||
+                32'(flip[bank][entry].halfrow) >= 2 * PLM_N) begin
+              report_error($sformatf(
+                           "period %0d cycle %0d: malformed flip entry %h",
+                           period_now,
+                           cycle_now,
+                           flip[bank][entry]
+                           ));
+            end
+            if (inflight.size() == 0) begin
+              report_error(
+                  $sformatf(
+                  "period %0d cycle %0d: flip with no group in flight", period_now, cycle_now));
+            end
+            $fwrite(trace, "F %0d %0d %0d %0d %h\n", owner, flip[bank][entry].block,
+                    flip[bank][entry].halfrow, flip[bank][entry].byte_index,
+                    flip[bank][entry].mask);
+          end
+        end
+        flip_fill[bank] += written;
+        if (flip_fill[bank] > PLM_FLIP_FIFO_DEPTH) begin
+          report_error($sformatf(
+                       "period %0d cycle %0d: flip FIFO of bank %0d overflows with %0d entries",
+                       period_now,
+                       cycle_now,
+                       bank,
+                       flip_fill[bank]
+                       ));
+        end
+        if (flip_fill[bank] > flip_fifo_most[owner]) flip_fifo_most[owner] = flip_fill[bank];
+        if (flip_fill[bank] != 0 && !stalled) flip_fill[bank]--;
+      end
+
+
+      cycle_count++;
+      if (dut.dec_valid[0]) decoded_at.push_back(cycle_count);
+      if (dut.issue) begin
+        issued_at.push_back(cycle_count);
+        inflight.push_back(issue_pass);
+        pass_last_issue[issue_pass] = cycles_since(issue_pass);
+        if (issue_pass != period_now) begin
+          report_error($sformatf(
+                       "period %0d cycle %0d: issue for the pass of period %0d",
+                       period_now,
+                       cycle_now,
+                       issue_pass
+                       ));
+        end
+      end
+      if (dut.retire) begin
+        if (inflight.size() == 0) begin
+          report_error($sformatf(
+                       "period %0d cycle %0d: retire with no group in flight", period_now, cycle_now
+                       ));
+        end else begin
+          pass_end[inflight[0]] = cycles_since(inflight[0]);
+          void'(inflight.pop_front());
+          if (cycle_count - issued_at[0] < issue_to_retire_least) begin
+            issue_to_retire_least = cycle_count - issued_at[0];
+          end
+          if (cycle_count - decoded_at[0] < decode_to_retire_least) begin
+            decode_to_retire_least = cycle_count - decoded_at[0];
+          end
+          void'(issued_at.pop_front());
+          void'(decoded_at.pop_front());
+        end
+      end
+
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        if (store_fill[bank] > store_fifo_most[owner]) store_fifo_most[owner] = store_fill[bank];
+      end
+      router_fifo = router_fifo + 32'(dut.dec_valid[0]) - 32'(dut.credit_return);
+      if (router_fifo > router_fifo_most[owner]) router_fifo_most[owner] = router_fifo;
+      if (router_hold) begin
+        pass_hold[owner]++;
+        hold_cycles++;
+      end
+      if (router_extra) begin
+        pass_extra[owner]++;
+        extra_cycles++;
+      end
+      if (dut.read_valid) read_merged_lanes += $countones(dut.read_merged);
+      if (dut.writeback.valid) begin
+        writeback_rmw_lanes += $countones(dut.writeback.lane_valid & ~dut.writeback.plain);
+      end
+      if (dut.u_sched.credits_q == '0) credit_waits++;
+
+      if (skipped_inc != '0) begin
+        if (cycle_now < CutReportCycles && period_now > 0)
+          pass_skipped[period_now-1] += skipped_inc;
+        else pass_skipped[period_now] += skipped_inc;
+      end
+      if (late_pass) pass_late[period_now]++;
+
+      if (summary_valid) begin
+        summaries[period_now]++;
+        summary_delay[period_now] = cycle_now;
+        $fwrite(trace, "D %0d %0d %0d %0d %0d\n", period_now, departing_nonzero, departing_failed,
+                draining_nonzero, cycle_now);
+      end
     end
   end
 
   // Pair ring as the receive control would drive it during a period
+  // The draining pair has lost its older block to the arriving one and is marked.
   function automatic int pair_newer(int unsigned period, int unsigned slot);
-    return int'(period) - ((int'(period) - int'(slot)) % int'(PLM_PAIR_SLOTS) + int'(PLM_PAIR_SLOTS)) %
-        int'(PLM_PAIR_SLOTS);
+    return int'(period) - ((int'(period) - int'(slot)) % int'(Slots) + int'(Slots)) % int'(Slots);
   endfunction
 
   function automatic logic block_is_marked(int index);
@@ -239,13 +466,14 @@ module plm_rx_decode_tb;
   endfunction
 
   task automatic drive_ring(int unsigned period);
-    for (int unsigned slot = 0; slot < PLM_PAIR_SLOTS; slot++) begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
       int newer;
       newer = pair_newer(period, slot);
-      pair_marked[slot] = block_is_marked(newer) || block_is_marked(newer - 1);
+      pair_marked[slot] = block_is_marked(newer) || block_is_marked(newer - 1) ||
+          int'(period) - newer == int'(Slots) - 1;
       pair_code[slot] = newer >= 0 ? block_code[newer] : PLM_CODE_T3;
-      pair_newer_block[slot] = 3'(newer);
-      pair_older_block[slot] = 3'(newer - 1);
+      pair_newer_block[slot] = plm_block_slot_t'(newer);
+      pair_older_block[slot] = plm_block_slot_t'(newer - 1);
     end
   endtask
 
@@ -253,12 +481,16 @@ module plm_rx_decode_tb;
   task automatic drive_rows(int unsigned period, int unsigned cycle);
     int unsigned lane;
     lane = 0;
-    for (int unsigned lane_index = 0; lane_index < Lanes; lane_index++) arrive_upd[lane_index] = '0;
+    for (int unsigned lane_index = 0; lane_index < Lanes; lane_index++) begin
+      arrive_upd[lane_index]  = '0;
+      arrive_slot[lane_index] = '0;
+    end
     for (int unsigned row = 0; row < PLM_N; row++) begin
       if (period > 0 && row_cycle[row] == cycle + PeriodCycles) begin
         arrive_upd[lane].valid = 1'b1;
         arrive_upd[lane].codeword = PLM_ROW_W'(row);
         arrive_upd[lane].value = arrival[period-1][row];
+        arrive_slot[lane] = plm_pair_slot_t'((period - 1) % Slots);
         lane++;
       end
     end
@@ -268,24 +500,20 @@ module plm_rx_decode_tb;
           arrive_upd[lane].valid = 1'b1;
           arrive_upd[lane].codeword = PLM_ROW_W'(row);
           arrive_upd[lane].value = arrival[period][row];
+          arrive_slot[lane] = plm_pair_slot_t'(period % Slots);
           lane++;
         end
       end
     end
   endtask
 
-  task automatic write_store(int unsigned period);
-    $fwrite(trace, "B %0d %0d\n", period, dump_busy);
-    for (int unsigned slot = 0; slot < PLM_PAIR_SLOTS; slot++) begin
+  // Write the store image after the last edge before the boundary
+  task automatic write_store(int unsigned period, logic busy);
+    $fwrite(trace, "B %0d %0d\n", period, busy);
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
       $fwrite(trace, "S %0d %0d", period, slot);
       for (int unsigned codeword = 0; codeword < PLM_N; codeword++) begin
-        int unsigned bank;
-        int unsigned row;
-        plm_syn_t value;
-        bank  = codeword % Banks;
-        row   = codeword / Banks;
-        value = image_written[bank][slot][row] ? image[bank][slot*PLM_STORE_ROWS+row] : '0;
-        $fwrite(trace, " %h", value);
+        $fwrite(trace, " %h", shadow[slot][codeword]);
       end
       $fwrite(trace, "\n");
     end
@@ -301,13 +529,16 @@ module plm_rx_decode_tb;
     int unsigned passes_value;
     int unsigned seed;
     int unsigned longest;
-    int unsigned tail_most;
-    int unsigned freeze_total;
-    int unsigned freeze_most;
+    int unsigned issue_latest;
+    int unsigned hold_most;
+    int unsigned extra_most;
     int unsigned skipped_total;
-    int unsigned queue_most;
-    int unsigned queue_most_period;
-    int unsigned queue_most_bank;
+    int unsigned late_total;
+    int unsigned delay_most;
+    int unsigned router_most;
+    int unsigned flip_most;
+    int unsigned store_most;
+    logic busy_at_dump;
 
     if (!$value$plusargs("stimulus=%s", stimulus_path)) $fatal(1, "TEST FAILED: no +stimulus");
     if (!$value$plusargs("trace=%s", trace_path)) trace_path = "trace.txt";
@@ -323,10 +554,11 @@ module plm_rx_decode_tb;
       $fatal(1, "TEST FAILED: bad period count");
     for (int unsigned period = 0; period < periods; period++) begin
       fields = $fscanf(stimulus, "%d %d %d", code_value, marked_value, passes_value);
-      if (fields != 3) $fatal(1, "TEST FAILED: bad header of period %0d", period);
+      if (fields != 3 || passes_value > PLM_WIN_PAIRS)
+        $fatal(1, "TEST FAILED: bad header of period %0d", period);
       block_code[period] = plm_code_e'(code_value);
       block_marked[period] = marked_value != 0;
-      period_passes[period] = 3'(passes_value);
+      period_passes[period] = PLM_PASSES_W'(passes_value);
       for (int unsigned row = 0; row < PLM_N; row++) begin
         fields = $fscanf(stimulus, "%h", arrival[period][row]);
         if (fields != 1) $fatal(1, "TEST FAILED: bad syndrome %0d of period %0d", row, period);
@@ -348,11 +580,41 @@ module plm_rx_decode_tb;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     running = 1'b0;
-    dump_armed = 1'b0;
     boundary = 1'b0;
     forming_pair = '0;
     passes = '0;
-    flip_ready = 1'b1;
+    flip_room = '1;
+    stalled = 1'b0;
+    room_next = '1;
+    errors = 0;
+    dump_armed = 1'b0;
+    slots_compared = 0;
+    slots_busy = 0;
+    cycle_count = 0;
+    issue_to_retire_least = PeriodCycles;
+    decode_to_retire_least = PeriodCycles;
+    update_merges = 0;
+    bank_overflows = 0;
+    flip_overflows = 0;
+    router_fifo = 0;
+    issue_pass = 0;
+    for (int unsigned bank = 0; bank < FlipBanks; bank++) flip_fill[bank] = 0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      for (int unsigned codeword = 0; codeword < PLM_N; codeword++) shadow[slot][codeword] = '0;
+    end
+    for (int unsigned period = 0; period < MaxPeriods; period++) begin
+      pass_end[period] = 0;
+      pass_last_issue[period] = 0;
+      pass_hold[period] = 0;
+      pass_extra[period] = 0;
+      pass_skipped[period] = 0;
+      pass_late[period] = 0;
+      summary_delay[period] = 0;
+      summaries[period] = 0;
+      router_fifo_most[period] = 0;
+      flip_fifo_most[period] = 0;
+      store_fifo_most[period] = 0;
+    end
     drive_ring(0);
     for (int unsigned lane = 0; lane < Lanes; lane++) arrive_upd[lane] = '0;
     repeat (4) @(negedge clk);
@@ -360,100 +622,106 @@ module plm_rx_decode_tb;
     repeat (2) @(negedge clk);
     running = 1'b1;
 
-    // One block period of 450 cycles for each block
-    longest = 0;
-    tail_most = 0;
-    freeze_total = 0;
-    freeze_most = 0;
-    skipped_total = 0;
-    queue_most = 0;
-    queue_most_period = 0;
-    queue_most_bank = 0;
-    for (int unsigned period = 0; period < periods; period++) begin
-      queue_at_deadline = 0;
-      queue_deadline_bank = 0;
-      queue_after_deadline = 0;
-      queue_last_cycle = 0;
-      busy_cycles = 0;
-      freeze_cycles = 0;
-      skipped = 0;
-      busy_last = 0;
-      issue_last = 0;
+    // One block period of 450 cycles for each block, and a period to finish the last pass
+    for (int unsigned period = 0; period <= periods; period++) begin
       for (int unsigned cycle = 0; cycle < PeriodCycles; cycle++) begin
         period_now = period;
         cycle_now  = cycle;
-        boundary   = cycle == 0;
-        if (cycle == 0) begin
-          forming_pair = 3'(period % PLM_PAIR_SLOTS);
+        boundary   = cycle == 0 && period < periods;
+        if (cycle == 0 && period < periods) begin
+          forming_pair = plm_pair_slot_t'(period % Slots);
           passes = period_passes[period];
           drive_ring(period);
         end
         drive_rows(period, cycle);
-        flip_ready = stall_percent == 0 || ($urandom % 100) >= stall_percent;
-        dump_armed = cycle == PeriodCycles - 1;
+        stalled = stall_percent != 0 && ($urandom % 100) < stall_percent;
+        flip_room = stalled ? '0 : room_next;
+        dump_armed = period < periods && cycle == PeriodCycles - 1;
         @(negedge clk);
+        if (dump_armed) begin
+          #1;
+          busy_at_dump = 1'b0;
+          foreach (inflight[index]) if (inflight[index] == period) busy_at_dump = 1'b1;
+          write_store(period, busy_at_dump);
+          compare_store(period);
+        end
       end
-      dump_armed = 1'b0;
-      write_store(period);
-      $fwrite(trace, "P %0d %0d %0d %0d %0d %0d\n", period, busy_cycles, busy_last, freeze_cycles,
-              skipped, issue_last);
-      if (busy_last > longest) longest = busy_last;
-      if (issue_last != 0 && busy_last - issue_last > tail_most) tail_most = busy_last - issue_last;
-      if (freeze_cycles > freeze_most) freeze_most = freeze_cycles;
-      freeze_total += freeze_cycles;
-      skipped_total += skipped;
-      if (queue_at_deadline > queue_most) begin
-        queue_most = queue_at_deadline;
-        queue_most_period = period;
-        queue_most_bank = queue_deadline_bank;
-      end
-      if (queue_at_deadline > PLM_ROUTER_SLOTS) begin
+      if (period < periods && (period % 4 == 3 || period == periods - 1)) begin
         $display(
-            "period %0d: bank %0d holds %0d queued updates at the deadline, up to %0d later, until cycle %0d",
-            period, queue_deadline_bank, queue_at_deadline, queue_after_deadline, queue_last_cycle);
-      end
-      if (period % 4 == 3 || period == periods - 1) begin
-        $display("period %0d done: pass ended at cycle %0d, %0d freeze cycles, %0d skipped",
-                 period, busy_last, freeze_cycles, skipped);
+            "period %0d done: pass ended at cycle %0d, %0d hold and %0d extra cycles, %0d skipped",
+            period, pass_end[period], pass_hold[period], pass_extra[period], pass_skipped[period]);
       end
     end
     running = 1'b0;
 
-    // Sum the coverage over the banks
-    cov_queue_forward = 0;
-    cov_issue_bypass = 0;
-    cov_arrival_same_bank = 0;
-    cov_arrival_same_entry = 0;
-    cov_head_not_merged = 0;
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      cov_queue_forward += bank_forward[bank];
-      cov_issue_bypass += bank_bypass[bank];
-      cov_arrival_same_bank += bank_arrival_bank[bank];
-      cov_arrival_same_entry += bank_arrival_entry[bank];
-      cov_head_not_merged += bank_head_push[bank];
+    // Pass statistics
+    longest = 0;
+    issue_latest = 0;
+    hold_most = 0;
+    extra_most = 0;
+    skipped_total = 0;
+    late_total = 0;
+    delay_most = 0;
+    router_most = 0;
+    flip_most = 0;
+    store_most = 0;
+    for (int unsigned period = 0; period < periods; period++) begin
+      $fwrite(trace, "P %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", period, pass_end[period],
+              pass_last_issue[period], pass_hold[period], pass_extra[period], pass_skipped[period],
+              pass_late[period], summary_delay[period], router_fifo_most[period],
+              store_fifo_most[period], flip_fifo_most[period]);
+      if (summaries[period] != 1) begin
+        report_error($sformatf("period %0d: %0d summaries", period, summaries[period]));
+      end
+      if (pass_end[period] > longest) longest = pass_end[period];
+      if (pass_last_issue[period] > issue_latest) issue_latest = pass_last_issue[period];
+      if (pass_hold[period] > hold_most) hold_most = pass_hold[period];
+      if (pass_extra[period] > extra_most) extra_most = pass_extra[period];
+      if (summary_delay[period] > delay_most) delay_most = summary_delay[period];
+      if (router_fifo_most[period] > router_most) router_most = router_fifo_most[period];
+      if (flip_fifo_most[period] > flip_most) flip_most = flip_fifo_most[period];
+      if (store_fifo_most[period] > store_most) store_most = store_fifo_most[period];
+      skipped_total += pass_skipped[period];
+      late_total += pass_late[period];
     end
-    $fwrite(trace, "C queue_forward %0d\n", cov_queue_forward);
-    $fwrite(trace, "C issue_bypass %0d\n", cov_issue_bypass);
-    $fwrite(trace, "C arrival_same_bank %0d\n", cov_arrival_same_bank);
-    $fwrite(trace, "C arrival_same_entry %0d\n", cov_arrival_same_entry);
-    $fwrite(trace, "C head_not_merged %0d\n", cov_head_not_merged);
-    $fwrite(trace, "C update_merge %0d\n", cov_update_merge);
-    $fwrite(trace, "C bank_overflow %0d\n", cov_bank_overflow);
-    $fwrite(trace, "C flip_overflow %0d\n", cov_flip_overflow);
+    if (inflight.size() != 0) report_error($sformatf("%0d groups never retired", inflight.size()));
+    if (slots_compared == 0) report_error("no store slot compared");
+    if (issue_to_retire_least != PLM_STORE_READ_LATENCY + PLM_DEC_LATENCY + dut.ROUTER_LATENCY) begin
+      report_error($sformatf(
+                   "fewest cycles from issue to retire %0d, the deadline assumes %0d",
+                   issue_to_retire_least,
+                   PLM_STORE_READ_LATENCY + PLM_DEC_LATENCY + dut.ROUTER_LATENCY
+                   ));
+    end
+
+    $fwrite(trace, "C read_merged %0d\n", read_merged_lanes);
+    $fwrite(trace, "C writeback_rmw %0d\n", writeback_rmw_lanes);
+    $fwrite(trace, "C router_hold %0d\n", hold_cycles);
+    $fwrite(trace, "C router_extra %0d\n", extra_cycles);
+    $fwrite(trace, "C credit_wait %0d\n", credit_waits);
+    $fwrite(trace, "C update_merge %0d\n", update_merges);
+    $fwrite(trace, "C bank_overflow %0d\n", bank_overflows);
+    $fwrite(trace, "C flip_overflow %0d\n", flip_overflows);
     $fwrite(trace, "END\n");
     $fclose(trace);
 
-    $display("longest pass ended at cycle %0d, at most %0d cycles after its last issue", longest,
-             tail_most);
-    $display("freeze %0d cycles in all, at most %0d in a pass, %0d groups skipped", freeze_total,
-             freeze_most, skipped_total);
+    $display("latest pass end at cycle %0d, latest issue at cycle %0d", longest, issue_latest);
+    $display("fewest cycles to retire: %0d from the issue, %0d from the decoder output",
+             issue_to_retire_least, decode_to_retire_least);
+    $display("router at most %0d hold and %0d extra cycles in a pass, %0d and %0d in all",
+             hold_most, extra_most, hold_cycles, extra_cycles);
+    $display("%0d groups skipped, %0d late passes, summaries at most %0d cycles after the boundary",
+             skipped_total, late_total, delay_most);
     $display(
-        "frozen cycles by cause: %0d for a store bank, %0d for flip_ready, %0d for hand-over steps",
-        freeze_by_bank, freeze_by_flip_ready, freeze_by_steps);
-    $display("most updates queued in a store bank at the issue deadline: %0d, period %0d, bank %0d",
-             queue_most, queue_most_period, queue_most_bank);
-    $display("simulation done, trace in %s", trace_path);
-    $display("TEST PASSED");
+        "deepest router input FIFO %0d of %0d, store bank FIFO %0d of %0d, flip FIFO %0d of %0d",
+        router_most, PLM_ROUTER_FIFO_DEPTH, store_most, PLM_UPD_FIFO_DEPTH, flip_most,
+        PLM_FLIP_FIFO_DEPTH);
+    $display(
+        "store RAMs compared with the port traffic in %0d slots, %0d slots with queued updates",
+        slots_compared, slots_busy);
+    $display("simulation done with %0d errors, trace in %s", errors, trace_path);
+    if (errors != 0) $display("TEST FAILED");
+    else $display("TEST PASSED");
     $finish;
   end
 

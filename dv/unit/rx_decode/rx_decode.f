@@ -3,6 +3,7 @@ rtl/pkg/plm_pkg.sv
 rtl/pkg/plm_gf_pkg.sv
 rtl/rx/plm_bch_pkg.sv
 rtl/rx/plm_bch_tables_pkg.sv
+rtl/rx/plm_wm_pkg.sv
 rtl/rx/plm_rx_decode_pkg.sv
 rtl/common/plm_ram_1r1w.sv
 rtl/rx/plm_bch_locator.sv
