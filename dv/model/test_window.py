@@ -139,6 +139,24 @@ def crossing_rule(rng):
     expect(counters.corr_ones + counters.corr_zeros == 5, "five-error row needs exactly five flips")
 
 
+def late_overhead_rule(rng):
+    print("decoding: overhead reads that a later pass changes are counted", flush=True)
+    code = gf.CODE_T4
+    sent, _ = transmit(code, 14, rng)
+    damaged = [block.copy() for block in sent]
+
+    # Break all three copies of block 4, which only the pass of period 10 corrects
+    damaged[4][0, [70, 140, 200]] ^= 1
+    _, counters = receive(damaged, code, lambda period: 5 if period == 10 else 0)
+    expect(counters.overhead_changed == 1 and counters.count_changed == 1,
+           f"a vote changed by the pass after its read is counted {counters.overhead_changed} times, "
+           f"a count {counters.count_changed} times")
+    _, counters = receive(damaged, code, 5)
+    expect(counters.overhead_reads > 0 and counters.overhead_changed == 0,
+           f"copies corrected before their read are counted {counters.overhead_changed} times "
+           f"in {counters.overhead_reads} reads")
+
+
 def line_flow(rng):
     print("line: lock, marked lock frames and delivery from line words", flush=True)
     code = gf.CODE_T3
@@ -176,6 +194,7 @@ def main():
     delivery_rules(rng)
     crossing_rule(rng)
     line_flow(rng)
+    late_overhead_rule(np.random.default_rng(options.seed + 2))
     print(f"residual errors: {options.blocks} blocks each code", flush=True)
     residual_run(gf.CODE_T3, 2.0e-3, options.blocks, options.passes, options.seed)
     residual_run(gf.CODE_T4, 3.0e-3, options.blocks, options.passes, options.seed + 1)

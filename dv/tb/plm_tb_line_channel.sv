@@ -78,6 +78,14 @@ module plm_tb_line_channel
   int unsigned                  burst_length = 0;
   longint unsigned              random_state = 64'h1;
   longint unsigned              slip_state = 64'h1;
+  longint unsigned              lane_state = 64'h1;
+
+  // Noisy line lane, a bit of every output word in a range of words
+  int unsigned                  noisy_lane = 0;
+  real                          noisy_rate = 0.0;
+  longint                       noisy_first = 0;
+  longint                       noisy_last = -1;
+  longint                       noisy_bits = 0;
 
   // Impairment plans
   edit_t                        edits                [$];
@@ -123,6 +131,7 @@ module plm_tb_line_channel
   function automatic void configure(int unsigned seed);
     random_state = random_seed(seed, 64'hC4A);
     slip_state   = random_seed(seed, 64'hC4B);
+    lane_state   = random_seed(seed, 64'hC4C);
   endfunction
 
   // Start forwarding with the given impairments
@@ -146,6 +155,17 @@ module plm_tb_line_channel
   function automatic void set_burst(longint start_bit, int unsigned length);
     burst_start  = start_bit;
     burst_length = length;
+  endfunction
+
+  // Invert one bit of the output words first_word to last_word with the given probability
+  function automatic void set_noisy_lane(int unsigned lane, real rate, longint first_word,
+                                         longint last_word);
+    noisy_lane  = lane % PLM_W;
+    noisy_rate  = rate;
+    noisy_first = first_word;
+    noisy_last  = last_word;
+    $display("[%0d] channel: lane %0d noisy at %0.2e from output word %0d to %0d", edge_i,
+             noisy_lane, noisy_rate, noisy_first, noisy_last);
   endfunction
 
   // Hold back words for one cycle without dropping them
@@ -479,6 +499,12 @@ module plm_tb_line_channel
       next_error += draw_error_gap() + 1;
     end
     next_error -= PLM_W;
+    if (output_bits / PLM_W >= noisy_first && output_bits / PLM_W <= noisy_last &&
+        real'(random32(lane_state)) < noisy_rate * 4294967296.0) begin
+      result[noisy_lane] = ~result[noisy_lane];
+      flipped_bits++;
+      noisy_bits++;
+    end
     if (burst_start != NO_BURST) begin
       for (int i = 0; i < PLM_W; i++) begin
         if (output_bits + i >= burst_start && output_bits + i < burst_start + burst_length) begin

@@ -52,7 +52,7 @@ function automatic logic [31:0] irq_bit(plm_irq_e source);
   return 32'(1) << source;
 endfunction
 
-// Read the six counter snapshots
+// Read the seven counter snapshots
 task automatic read_counters();
   read_only(PLM_REG_CNT_CORR_ONES);
   read_only(PLM_REG_CNT_CORR_ZEROS);
@@ -60,6 +60,7 @@ task automatic read_counters();
   read_only(PLM_REG_CNT_BAD_BLOCKS);
   read_only(PLM_REG_CNT_SLIPS);
   read_only(PLM_REG_CNT_SKIPPED);
+  read_only(PLM_REG_CNT_LATE_PASSES);
 endtask
 
 task automatic snapshot_counters(logic [31:0] request);
@@ -405,6 +406,69 @@ task automatic test_ctrl_reset_hard();
   rx_run_until(frame_end_edge(last_frame));
 endtask
 
+// Bit of a transmitted frame that reaches the receiver about 200 cycles into the pass of its period
+localparam int unsigned MID_PASS_WORD = 200;
+
+function automatic longint mid_pass_bit();
+  return longint'(MID_PASS_WORD * PLM_W) + longint'(random_below(random_state, PLM_W));
+endfunction
+
+// Slips on the line while a pass has groups in flight, at the target rate, with counters checked
+task automatic test_ctrl_slip_mid_pass(plm_code_e code, real ber);
+  longint last_frame = 40;
+  max_edges = (last_frame + 6) * FRAME_EDGES;
+  link_shift = longint'(random_below(random_state, PLM_W));
+  link_start_offset = int'(link_shift);
+
+  // Drop a bit in mid-pass of frame 9 and insert one in mid-pass of frame 17
+  link_drop(link_bit(9, mid_pass_bit()));
+  link_insert(link_bit(17, mid_pass_bit()));
+  link_start(code, link_start_offset, ber, 1'b0);
+  u_trace.metadata("ctrl_end_to_end", "1");
+  u_trace.metadata("ctrl_exact_snapshots", "0");
+  link_run(commit_edge(6), 1'b0);
+
+  // Snapshots through both slips, then a quiet stretch for an exact one
+  snapshot_until(commit_edge(24), CNT_SNAPSHOT);
+  set_channel_ber(0.0);
+  link_run(commit_edge(last_frame - 1), 1'b1);
+  exact_snapshot_at(commit_edge(last_frame - 1) + 100);
+  link_run(frame_end_edge(last_frame), 1'b1);
+  $display("[%0d] %0d slips made, channel flipped %0d bits", edge_count, link_slips,
+           u_channel.flipped_bits);
+endtask
+
+// Loss of lock to a stretch of inverted line that starts in mid-pass, at the target rate
+task automatic test_ctrl_loss_mid_pass(plm_code_e code, real ber);
+  longint last_frame = 40;
+  longint first;
+  max_edges = (last_frame + 6) * FRAME_EDGES;
+  link_shift = longint'(random_below(random_state, PLM_W));
+  link_start_offset = int'(link_shift);
+
+  // Invert from mid-pass of frame 12 to the start of frame 17, so frame 16 is the fourth bad one
+  first = link_bit(12, mid_pass_bit());
+  u_channel.set_burst(first, int'(link_bit(17, 0) - first));
+  $display("[%0d] line inverted from bit %0d to the start of frame 17", edge_count, first);
+  link_start(code, link_start_offset, ber, 1'b0);
+  u_trace.metadata("ctrl_end_to_end", "1");
+  u_trace.metadata("ctrl_exact_snapshots", "0");
+  link_run_losses(commit_edge(11));
+  snapshot_counters(CNT_SNAPSHOT);
+
+  // Snapshots at random points through the loss and the relock
+  for (longint frame = 12; frame < 24; frame++) begin
+    link_run_losses(commit_edge(frame) + random_offset(0, FRAME_EDGES - 40));
+    snapshot_counters(CNT_SNAPSHOT);
+  end
+  set_channel_ber(0.0);
+  link_run_losses(commit_edge(last_frame - 1));
+  exact_snapshot_at(commit_edge(last_frame - 1) + 100);
+  link_run_losses(frame_end_edge(last_frame));
+  if (link_losses != 1) fail($sformatf("receiver lost lock %0d times, expected 1", link_losses));
+  link_check_read("RX_STATUS.locked at the end", PLM_REG_RX_STATUS, 32'h1, 32'h1);
+endtask
+
 // Run the named control test, found stays low for other names
 task automatic run_ctrl_test(string name, output bit found);
   found = 1'b1;
@@ -417,6 +481,10 @@ task automatic run_ctrl_test(string name, output bit found);
     "ctrl_reset_tx": test_ctrl_reset_tx();
     "ctrl_reset_rx": test_ctrl_reset_rx();
     "ctrl_reset_hard": test_ctrl_reset_hard();
+    "ctrl_slip_mid_pass_t3": test_ctrl_slip_mid_pass(PLM_CODE_T3, 2.0e-3);
+    "ctrl_slip_mid_pass_t4": test_ctrl_slip_mid_pass(PLM_CODE_T4, 3.0e-3);
+    "ctrl_loss_mid_pass_t3": test_ctrl_loss_mid_pass(PLM_CODE_T3, 2.0e-3);
+    "ctrl_loss_mid_pass_t4": test_ctrl_loss_mid_pass(PLM_CODE_T4, 3.0e-3);
     default: found = 1'b0;
   endcase
 endtask

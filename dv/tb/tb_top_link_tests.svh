@@ -158,6 +158,7 @@ task automatic link_check_slips(int unsigned expected);
   write_reg(PLM_REG_CNT_CTRL, 32'h1);
   link_check_read("RX_CNT_SLIPS", PLM_REG_CNT_SLIPS, 32'hFFFF_FFFF, 32'(expected));
   $display("[%0d] %0d slips counted", last_done, expected);
+  rx_check_loop_counters();
 endtask
 
 task automatic link_clear_irq();
@@ -212,6 +213,7 @@ task automatic test_link_switch(plm_code_e from_code, plm_code_e to_code);
   link_check_read("RX_STATUS code after the switch", PLM_REG_RX_STATUS,
                   32'(1) << LINK_RX_CODE, 32'(to_code) << LINK_RX_CODE);
   $display("[%0d] channel flipped %0d bits", edge_count, u_channel.flipped_bits);
+  rx_check_loop_counters();
 endtask
 
 // Switch T4 to T3 with the lock block inside the countdown, then back to T4
@@ -549,6 +551,7 @@ task automatic test_link_gaps(link_gaps_e place, plm_code_e code);
   link_start(code, link_start_offset, code == PLM_CODE_T4 ? 3.0e-3 : 2.0e-3, 1'b1);
   link_run(frame_end_edge(last_frame) + total, 1'b1);
   $display("[%0d] channel left %0d valid gaps", edge_count, u_channel.gap_cycles);
+  rx_check_loop_counters();
 endtask
 
 // Blocks whose next frame carries no CRC-valid copy after decoding
@@ -812,6 +815,38 @@ task automatic test_link_forge_two();
                   link_irq(PLM_IRQ_RX_CODE_DISAGREE), 32'h0);
 endtask
 
+// A stuck line lane that carries noise, at a low background rate, with RX_PASSES lowered while
+// it is noisy
+task automatic test_link_noisy_lane();
+  localparam real LaneRate = 0.5;
+  longint last_frame = 34;
+  int unsigned lane;
+  logic [31:0] skipped;
+  logic [31:0] late;
+  link_limit(last_frame, 0);
+  link_shift = longint'(random_below(random_state, PLM_W));
+  link_start_offset = int'(link_shift);
+  lane = random_below(random_state, PLM_W);
+  link_start(PLM_CODE_T4, link_start_offset, 1.0e-3, 1'b0);
+  u_channel.set_noisy_lane(lane, LaneRate, link_word(10, 0), link_word(25, 0));
+
+  // Lower the passes mid-run with the lane noisy, and raise them again once it is quiet
+  link_run(commit_edge(14) + random_offset(0, FRAME_EDGES - 40), 1'b0);
+  write_reg(PLM_REG_RX_PASSES, 32'h3);
+  $display("[%0d] RX_PASSES 3 written with lane %0d noisy", last_done, lane);
+  link_run(commit_edge(27) + random_offset(0, FRAME_EDGES - 40), 1'b1);
+  write_reg(PLM_REG_RX_PASSES, 32'h5);
+  $display("[%0d] RX_PASSES 5 written, lane quiet", last_done);
+  link_run(frame_end_edge(last_frame), 1'b1);
+
+  // Report the loop counters, which the receive checker does not judge
+  write_reg(PLM_REG_CNT_CTRL, 32'h1);
+  read_reg(PLM_REG_CNT_SKIPPED, skipped);
+  read_reg(PLM_REG_CNT_LATE_PASSES, late);
+  $display("[%0d] lane flipped %0d bits, %0d in all, %0d groups skipped, %0d late passes",
+           edge_count, u_channel.noisy_bits, u_channel.flipped_bits, skipped, late);
+endtask
+
 // Run the named link test, found stays low for other names
 task automatic run_link_test(string name, output bit found);
   found = 1'b1;
@@ -841,6 +876,7 @@ task automatic run_link_test(string name, output bit found);
     "rx_switch_unagreed_t3_t4": test_link_switch_unagreed(PLM_CODE_T3, PLM_CODE_T4);
     "rx_switch_unagreed_t4_t3": test_link_switch_unagreed(PLM_CODE_T4, PLM_CODE_T3);
     "rx_forge_two": test_link_forge_two();
+    "rx_noisy_lane": test_link_noisy_lane();
 
     // Generated receive lines, kept out of the receive group that tb_top dispatches
     "rx_wrap_switch": test_rx_line_file();

@@ -33,6 +33,16 @@ function automatic int unsigned rx_passes_in_effect(logic [31:0] status);
   return int'(status[RX_STATUS_PASSES_LSB+:RX_PASSES_WIDTH]);
 endfunction
 
+// Snapshot the counters and require that no group was skipped and no pass started late
+task automatic rx_check_loop_counters();
+  logic [31:0] data;
+  write_reg(PLM_REG_CNT_CTRL, 32'h1);
+  read_reg(PLM_REG_CNT_SKIPPED, data);
+  check_value("RX_CNT_SKIPPED", data, 32'h0);
+  read_reg(PLM_REG_CNT_LATE_PASSES, data);
+  check_value("RX_CNT_LATE_PASSES", data, 32'h0);
+endtask
+
 // Error-free line without decoding
 task automatic test_rx_clean(plm_code_e code);
   longint last_frame = 22;
@@ -57,6 +67,7 @@ task automatic test_rx_ber(plm_code_e code, real ber);
   rx_start(code, 5, 0, ber, 0);
   rx_run_until(frame_end_edge(last_frame));
   $display("[%0d] channel flipped %0d bits", edge_count, u_channel.flipped_bits);
+  rx_check_loop_counters();
 endtask
 
 // Payload made of alignment words must not disturb lock

@@ -261,7 +261,7 @@ endtask
 
 // Check reset values and PSLVERR rules
 task automatic test_regs_reset();
-  reg_entry_t                  table_entries[17];
+  reg_entry_t                  table_entries[18];
   logic       [          31:0] data;
   logic       [PLM_APB_AW-1:0] unmapped     [ 4];
   longint                      change_edge;
@@ -283,7 +283,8 @@ task automatic test_regs_reset();
   table_entries[14] = '{PLM_REG_CNT_BAD_BLOCKS, 32'h0, 1'b1};
   table_entries[15] = '{PLM_REG_CNT_SLIPS, 32'h0, 1'b1};
   table_entries[16] = '{PLM_REG_CNT_SKIPPED, 32'h0, 1'b1};
-  unmapped = '{12'h02C, 12'h048, 12'h400, 12'hFFC};
+  table_entries[17] = '{PLM_REG_CNT_LATE_PASSES, 32'h0, 1'b1};
+  unmapped = '{12'h02C, 12'h04C, 12'h400, 12'hFFC};
   max_edges = 6 * FRAME_EDGES;
 
   // Read every reset value, starting right after the reset

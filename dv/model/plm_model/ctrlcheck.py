@@ -27,8 +27,12 @@ COUNTERS = {
     0x03C: "bad_blocks",
     0x040: "slips",
     0x044: "skipped",
+    0x048: "late_passes",
 }
 COUNTER_NAMES = list(COUNTERS.values())
+
+# Counters that must stay at zero at the error rates of these tests, whatever the model counts
+ZERO_COUNTERS = ("skipped", "late_passes")
 
 IRQ_MASK = 0xFF
 IRQ_TX_REFUSED = 0
@@ -210,8 +214,16 @@ class CtrlCheck:
             values = dict(epoch.final)
         else:
             values = _counter_dict(epoch.history[max(known)])
-            values["slips"] = 0 if epoch.final["slips"] == 0 else None
+            values["slips"] = self.slips_by(epoch, max(known))
         return values
+
+    @staticmethod
+    def slips_by(epoch, period):
+        """Slips the model declares up to the start of the given period, or None when it cannot tell."""
+        framing = getattr(epoch.result, "framing", None)
+        if framing is None:
+            return 0 if epoch.final["slips"] == 0 else None
+        return sum(1 for index, text in framing.events if text.startswith("slip") and index <= period)
 
     def epoch_range(self, epoch, edge):
         """Lowest and highest model counters of one epoch at an edge."""
@@ -299,7 +311,7 @@ class CtrlCheck:
             for name in COUNTER_NAMES:
                 expected_low = low[name] - base_high[name]
                 expected_high = high[name] - base_low[name]
-                if name == "skipped":
+                if name in ZERO_COUNTERS:
                     expected_low = expected_high = 0
                 if name not in values:
                     if is_exact:

@@ -247,7 +247,8 @@ class RxCheck:
         counters = result.counters
         print(f"check_rx: {label}: model counters: corrected ones {counters.corr_ones}, corrected zeros "
               f"{counters.corr_zeros}, failed codewords {counters.failed_cw}, bad blocks {counters.bad_blocks}, "
-              f"slips {counters.slips}", flush=True)
+              f"slips {counters.slips}, overhead reads changed by the next pass {counters.overhead_changed} "
+              f"of {counters.overhead_reads}", flush=True)
         if problem is not None:
             self.fail(f"{label}: {problem}")
             return

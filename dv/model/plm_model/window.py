@@ -40,6 +40,9 @@ class Counters:
     failed_cw: int = 0
     bad_blocks: int = 0
     slips: int = 0
+    overhead_reads: int = 0
+    overhead_changed: int = 0
+    count_changed: int = 0
 
 
 def pair_syndromes(older, newer):
@@ -62,6 +65,13 @@ def trusted_count(block, slots):
         return None
     count = valid[0][1].prev_words
     return count if count <= slots else None
+
+
+def overhead_vote(block):
+    """The frame-field copy on which every CRC-valid copy agrees, or None."""
+    _, copies = frame.overhead_copies(block.bits)
+    valid = {copy for copy in copies if frame.unpack_copy(copy)[1]}
+    return valid.pop() if len(valid) == 1 else None
 
 
 def own_code_differs(block):
@@ -102,6 +112,14 @@ class WindowDecoder:
             deliveries.append(self.deliver(departing))
         self._count_departed(period - WINDOW_BLOCKS)
 
+        # Keep the overhead vote that the delivery read, to compare after the pass
+        reader = self.blocks.get(period - WINDOW_BLOCKS)
+        if departing is None or departing.marked or reader is None:
+            reader = None
+        else:
+            vote_before = overhead_vote(reader)
+            count_before = trusted_count(reader, frame.SLOTS[departing.code])
+
         # One pass over the newest pairs, oldest first
         passes = self.passes_in(period)
         for newest in range(period - passes, period):
@@ -110,6 +128,14 @@ class WindowDecoder:
             if older is None or newer is None or older.marked or newer.marked:
                 continue
             self.decode_pair(older, newer)
+
+        # Count the reads that this pass would have answered differently
+        if reader is not None:
+            self.counters.overhead_reads += 1
+            if overhead_vote(reader) != vote_before:
+                self.counters.overhead_changed += 1
+            if trusted_count(reader, frame.SLOTS[departing.code]) != count_before:
+                self.counters.count_changed += 1
 
         for index in [index for index in self.blocks if index < period - DELIVERY_LAG]:
             del self.blocks[index]

@@ -3,7 +3,9 @@
 
 import argparse
 import json
+import math
 import pathlib
+import re
 import sys
 import time
 
@@ -18,6 +20,16 @@ from plm_model.window import RxBlock, WindowDecoder  # noqa: E402
 N = frame.N
 M = gf.M
 CODES = {"t3": [gf.CODE_T3], "t4": [gf.CODE_T4], "mixed": [gf.CODE_T3, gf.CODE_T4]}
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+DECODE_PKG = ROOT / "rtl" / "rx" / "plm_rx_decode_pkg.sv"
+
+# Store and window banks, and the pass budget of the decode loop
+STORE_BANKS = 32
+FLIP_BANKS = 32
+GROUPS = N // 8
+PERIOD = frame.WORDS
+PAIR_DRAIN = 23
+PASS_SLACK = 10
 
 # Blocks that carry the planted patterns and the periods left without a pass
 DIRECTED_BLOCKS = {
@@ -32,13 +44,9 @@ DIRECTED_BLOCKS = {
 }
 NO_PASS_AFTER = ("pair_boundary", "late_updates")
 DIRECTED_COVERAGE = [
-    "queue_forward",
-    "issue_bypass",
-    "arrival_same_bank",
     "update_merge",
     "bank_overflow",
     "flip_overflow",
-    "head_not_merged",
 ]
 
 
@@ -157,9 +165,175 @@ def plant_dense(received, sent, codes, block, groups, last, banks, split, budget
     return len(codewords) * t, background
 
 
+def clear_lines(received, sent, block, rows=(), columns=()):
+    """Undo the random errors in whole rows and columns of a block."""
+    bits = received[block]
+    for row in rows:
+        bits[row, :] = sent[block][row, :]
+    for column in columns:
+        bits[:, column] = sent[block][:, column]
+
+
+def plant_writeback(received, sent, codes, block, groups):
+    """Crossing updates from the last groups of pair block-1 into the first groups of pair block.
+
+    The targets are the codewords of the first groups of the newer pair, and each has two
+    sources in the last twice as many groups of the older pair. A source holds exactly t errors
+    in its row of B(block-1): one in the column of its target and the rest in further columns of
+    the target's store bank, so that updates to that bank queue up around the target's own.
+    Each target holds t more errors in its row of B(block), so it is corrected only when the
+    updates of its sources are taken into its read. Returns the planted cells.
+    """
+    t_source = gf.T_OF_CODE[codes[block - 1]]
+    t_target = gf.T_OF_CODE[codes[block]]
+    sources = list(range(N - 16 * groups, N))
+    targets = list(range(8 * groups))
+    clear_lines(received, sent, block - 1, rows=sources, columns=targets)
+    clear_lines(received, sent, block - 2, columns=sources)
+    clear_lines(received, sent, block, rows=targets)
+    cells = []
+    for index, row in enumerate(sources):
+        target = targets[index % len(targets)]
+        columns = [target] + [target + STORE_BANKS * (1 + (index * 3 + extra) % 14) for extra in range(t_source - 1)]
+        cells += [(block - 1, row, column) for column in columns]
+    for target in targets:
+        cells += [(block, target, 250 + 11 * target + 17 * error) for error in range(t_target)]
+    for index, row, column in cells:
+        received[index][row, column] ^= 1
+    return cells
+
+
+def plant_crowd(received, sent, block, first_group, bank):
+    """Three consecutive groups of pair block whose corrections crowd one store and one window bank.
+
+    Every error lies in the column part, in a row of B(block-1) of the given store bank, so each
+    crossing update goes to that bank of the older pair and each flip to one half-row bank. The
+    groups carry 4, 8 and 15 distinct entries. Returns the planted cells.
+    """
+    rows = [bank + STORE_BANKS * k for k in range(N // STORE_BANKS)]
+    lanes_used = [(4, 1), (8, 1), (8, 2)]
+    codewords = list(range(8 * first_group, 8 * first_group + 24))
+    clear_lines(received, sent, block - 1, columns=codewords)
+    clear_lines(received, sent, block, rows=codewords)
+    cells = []
+    for step, (lanes, per_lane) in enumerate(lanes_used):
+        # Lanes 7 and 0 of the last group share a row, so their entries merge
+        for lane in range(lanes):
+            codeword = 8 * (first_group + step) + lane
+            for error in range(per_lane):
+                row = rows[(lane + 8 * error) % len(rows)]
+                cells.append((block - 1, row, codeword))
+    for index, row, column in cells:
+        received[index][row, column] ^= 1
+    return cells
+
+
+def plant_noisy_lane(received, lane, rate, first, last, seed):
+    """Flip bits of the columns of one residue mod 32 with the given probability, as a noisy line lane does."""
+    rng = np.random.default_rng(seed)
+    columns = np.arange(lane, N, STORE_BANKS)
+    flipped = 0
+    for index in range(first, last + 1):
+        hits = rng.random((N, columns.size)) < rate
+        received[index][:, columns] ^= hits.astype(np.uint8)
+        flipped += int(hits.sum())
+    return flipped
+
+
+def route_k():
+    """Router writes a bank takes in one cycle, from the decode loop package."""
+    match = re.search(r"PLM_ROUTE_K\s*=\s*(\d+)", DECODE_PKG.read_text())
+    if match is None:
+        raise ValueError(f"PLM_ROUTE_K not found in {DECODE_PKG}")
+    return int(match.group(1))
+
+
+class PassRecorder(WindowDecoder):
+    """Window decoder that keeps the corrected positions of every pair it decodes."""
+
+    def __init__(self, passes):
+        super().__init__(passes)
+        self.decoded = []
+
+    def decode_pair(self, older, newer):
+        syn = gf.syndromes(frame.codewords(older.bits, newer.bits))
+        _, positions = gf.decode(syn, newer.code)
+        self.decoded.append((newer.index, older.index, positions))
+        return super().decode_pair(older, newer)
+
+
+def group_steps(positions, older_slot, newer_slot, k):
+    """Router steps of each group of a pair, and the most crossing updates the pair sends to one store bank.
+
+    A group takes as many steps as its most crowded store or window bank needs at k entries a
+    step. A store bank applies one update a cycle, so its total over the pair also bounds the pair.
+    """
+    steps = []
+    bank_totals = [0] * STORE_BANKS
+    for group in range(GROUPS):
+        store = {}
+        window = {}
+        for lane in range(8):
+            codeword = 8 * group + lane
+            for place in positions[codeword]:
+                place = int(place)
+                if place < 0:
+                    continue
+                if place < N:
+                    store.setdefault(place % STORE_BANKS, set()).add(("older", place))
+                    halfrow = 2 * place + int(codeword >= N // 2)
+                    bank = (halfrow + 16 * (older_slot % 2)) % FLIP_BANKS
+                    window.setdefault(bank, set()).add(("older", halfrow, codeword % (N // 2) // 8))
+                else:
+                    column = place - N
+                    store.setdefault(column % STORE_BANKS, set()).add(("newer", column))
+                    halfrow = 2 * codeword + int(column >= N // 2)
+                    bank = (halfrow + 16 * (newer_slot % 2)) % FLIP_BANKS
+                    window.setdefault(bank, set()).add(("newer", halfrow, column))
+        most = max([len(entries) for entries in store.values()] + [len(entries) for entries in window.values()] + [1])
+        steps.append(math.ceil(most / k))
+        for bank, entries in store.items():
+            bank_totals[bank] += len(entries)
+    return steps, max(bank_totals)
+
+
 def pack(syn):
     syn = syn.astype(np.int64)
     return syn[:, 0] | syn[:, 1] << M | syn[:, 2] << 2 * M | syn[:, 3] << 3 * M
+
+
+def run_model(received, codes, passes, marked, k, quiet=False):
+    """Each pass's flips, the failed codewords of each departing pair and the estimated pass lengths."""
+    count = len(codes)
+    decoder = PassRecorder(lambda period: passes[period] if 0 <= period < count else 0)
+    zero = np.zeros((N, N), dtype=np.uint8)
+    decoder.push(RxBlock(-1, zero.copy(), codes[0]))
+    flips = []
+    failed = []
+    lengths = []
+    for period in range(count):
+        before = {index: block.bits.copy() for index, block in decoder.blocks.items()}
+        failed_before = decoder.counters.failed_cw
+        decoder.decoded = []
+        decoder.push(RxBlock(period, received[period].copy(), codes[period], period in marked))
+        failed.append(decoder.counters.failed_cw - failed_before)
+        for index, bits in before.items():
+            block = decoder.blocks.get(index)
+            if block is None:
+                continue
+            for row, column in zip(*np.nonzero(bits ^ block.bits)):
+                flips.append((period, index, int(row), int(column)))
+
+        # Estimate the pass from the router steps of its groups
+        length = PASS_SLACK
+        for newer, older, positions in decoder.decoded:
+            steps, bank_most = group_steps(positions, older % 8, newer % 8, k)
+            length += max(GROUPS, sum(steps), bank_most) + PAIR_DRAIN
+        lengths.append(length if decoder.decoded else 0)
+        if not quiet:
+            print(f"period {period}: passes {passes[period]}, "
+                  f"{sum(1 for flip in flips if flip[0] == period)} flips, estimated {lengths[-1]} cycles", flush=True)
+    return flips, failed, lengths
 
 
 def main():
@@ -184,6 +358,19 @@ def main():
     parser.add_argument("--invert-block", type=int, default=-1,
                         help="block in which a run of whole rows is inverted, from row 100 column 200")
     parser.add_argument("--invert-rows", type=int, default=5)
+    parser.add_argument("--writeback-block", type=int, default=-1,
+                        help="block whose pair reads, in its first groups, updates from the last groups before it")
+    parser.add_argument("--writeback-groups", type=int, default=2)
+    parser.add_argument("--crowd-block", type=int, default=-1,
+                        help="block whose pair has three consecutive groups crowding one store and one window bank")
+    parser.add_argument("--crowd-group", type=int, default=20)
+    parser.add_argument("--crowd-bank", type=int, default=9)
+    parser.add_argument("--noisy-lane", type=int, default=-1, help="column residue mod 32 of a noisy line lane")
+    parser.add_argument("--noisy-rate", type=float, default=0.05)
+    parser.add_argument("--noisy-blocks", default="", help="first and last block on the noisy lane")
+    parser.add_argument("--passes-at-overrun", type=int, default=-1,
+                        help="passes from the boundary that the first pass estimated to overrun runs into")
+    parser.add_argument("--require-coverage", default="", help="comma-separated coverage points the bench must hit")
     options = parser.parse_args()
 
     start = time.time()
@@ -216,10 +403,37 @@ def main():
               f"on bank {options.dense_bank}, {background} random errors, budget {budget}", flush=True)
     if options.invert_block >= 0:
         # Invert a run of row lengths, so that every column of the block holds that many errors
-        start = 100 * N + 200
+        first_bit = 100 * N + 200
         flat = received[options.invert_block].reshape(-1)
-        flat[start:start + options.invert_rows * N] ^= 1
+        flat[first_bit:first_bit + options.invert_rows * N] ^= 1
         print(f"block {options.invert_block}: {options.invert_rows * N} bits inverted", flush=True)
+
+    # Plant the decode-loop cases, each with the period whose pass must correct it
+    planned = {}
+    forced_passes = {}
+    plain = [block.reshape(N, N) for block in sent]
+    if options.writeback_block >= 0:
+        block = options.writeback_block
+        cells = plant_writeback(received, plain, codes, block, options.writeback_groups)
+        forced_passes[block] = 0
+        planned["writeback"] = (block + 1, cells)
+        print(f"block {block}: {len(cells)} errors, the last {2 * options.writeback_groups} groups of pair "
+              f"{block - 1} update the first {options.writeback_groups} of pair {block} in the pass of period "
+              f"{block + 1}", flush=True)
+    if options.crowd_block >= 0:
+        block = options.crowd_block
+        cells = plant_crowd(received, plain, block, options.crowd_group, options.crowd_bank)
+        forced_passes[block] = 0
+        forced_passes[block + 1] = 1
+        planned["crowd"] = (block + 1, cells)
+        print(f"block {block}: {len(cells)} errors in groups {options.crowd_group} to {options.crowd_group + 2}, "
+              f"all updates to store bank {options.crowd_bank} of pair {block - 1}", flush=True)
+    if options.noisy_lane >= 0:
+        first, last = (int(value) for value in options.noisy_blocks.split(","))
+        flipped = plant_noisy_lane(received, options.noisy_lane, options.noisy_rate, first, last,
+                                   options.seed * 7919 + options.noisy_lane)
+        print(f"blocks {first} to {last}: {flipped} errors on columns {options.noisy_lane} mod {STORE_BANKS}",
+              flush=True)
     errors = sum(int((r ^ s).sum()) for r, s in zip(received, sent))
     print(f"encoded {count} blocks, {errors} bit errors", flush=True)
 
@@ -231,27 +445,36 @@ def main():
     for period in no_pass:
         if period < count:
             passes[period] = 0
+    for period, value in forced_passes.items():
+        if period < count:
+            passes[period] = value
     marked = {int(value) for value in options.marked.split(",") if value}
 
-    # Run the model one period at a time and keep each pass's flips
-    decoder = WindowDecoder(lambda period: passes[period] if 0 <= period < count else 0)
+    # Run the model, then move RX_PASSES at the boundary that the first long pass runs into
+    k = route_k()
+    flips, failed, lengths = run_model(received, codes, passes, marked, k, quiet=options.passes_at_overrun >= 0)
+    if options.passes_at_overrun >= 0:
+        overrun = next((period for period, length in enumerate(lengths) if length > PERIOD - 1), None)
+        if overrun is None or overrun + 1 >= count:
+            print(f"no pass is estimated to overrun before the last period, longest {max(lengths)} cycles")
+            print("TEST FAILED")
+            return 1
+        print(f"pass of period {overrun} is estimated at {lengths[overrun]} cycles, RX_PASSES {passes[overrun]} "
+              f"changes to {options.passes_at_overrun} at the boundary of period {overrun + 1}", flush=True)
+        passes[overrun + 1:] = [options.passes_at_overrun] * (count - overrun - 1)
+        flips, failed, lengths = run_model(received, codes, passes, marked, k)
+
+    # Check that the planted cases decode as planned
+    for name, (period, cells) in planned.items():
+        made = {(index, row, column) for when, index, row, column in flips if when == period}
+        missing = [cell for cell in cells if cell not in made]
+        print(f"{name}: {len(cells) - len(missing)} of {len(cells)} planted errors corrected in period {period}",
+              flush=True)
+        if missing:
+            print(f"{name}: planted errors not corrected as planned, first {missing[:5]}")
+            print("TEST FAILED")
+            return 1
     zero = np.zeros((N, N), dtype=np.uint8)
-    decoder.push(RxBlock(-1, zero.copy(), codes[0]))
-    flips = []
-    failed = []
-    for period in range(count):
-        before = {index: block.bits.copy() for index, block in decoder.blocks.items()}
-        failed_before = decoder.counters.failed_cw
-        decoder.push(RxBlock(period, received[period].copy(), codes[period], period in marked))
-        failed.append(decoder.counters.failed_cw - failed_before)
-        for index, bits in before.items():
-            block = decoder.blocks.get(index)
-            if block is None:
-                continue
-            for row, column in zip(*np.nonzero(bits ^ block.bits)):
-                flips.append((period, index, int(row), int(column)))
-        print(f"period {period}: passes {passes[period]}, "
-              f"{sum(1 for flip in flips if flip[0] == period)} flips", flush=True)
 
     # Arrival syndromes of each forming pair as received
     with open(out / "stimulus.txt", "w") as handle:
@@ -274,7 +497,8 @@ def main():
     )
     meta = {
         "require_no_skip": bool(options.require_no_skip),
-        "coverage": DIRECTED_COVERAGE if options.directed and options.passes == "5" else [],
+        "coverage": (DIRECTED_COVERAGE if options.directed and options.passes == "5" else [])
+        + [name for name in options.require_coverage.split(",") if name],
     }
     (out / "meta.json").write_text(json.dumps(meta) + "\n")
     print(f"wrote {out} in {time.time() - start:.1f} s", flush=True)
