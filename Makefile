@@ -26,10 +26,40 @@ lint:
 	  slang -q -f $(FILELIST) --top $$unit || exit 1; \
 	done
 
+# Elaboration runs
+# The top is read with the component decoders as black boxes, then each decoder width is read
+# and checked on its own and its port list joins the top for the whole-design checks.
+ELAB      := $(BUILD)/elab
+ELAB_READ := read_slang --no-proc --unroll-limit=100000 -D SYNTHESIS -f $(FILELIST)
+ELAB_TOP  := syn/elab.ys
+
 elab:
-	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
-	$(PYTHON) syn/check_undriven.py $(BUILD)/elab/buffers.il
+	@mkdir -p $(ELAB)
+	@rm -f $(ELAB)/*.il
+	@echo "elab: reading $(TOP) with the component decoders as black boxes"
+	yosys -q -l $(ELAB)/read.log -s $(ELAB_TOP)
+	$(PYTHON) syn/check_undriven.py $(ELAB)/buffers.il
+	@cells=$$(grep -c '^ *cell \\plm_bch_dec ' $(ELAB)/decoders.il); \
+	widths=$$(sed -n 's/^ *parameter \\TAG_W \([0-9][0-9]*\)$$/\1/p' $(ELAB)/decoders.il); \
+	if [ "$$cells" -eq 0 ] || [ "$$(echo "$$widths" | wc -w)" -ne "$$cells" ]; then \
+	  echo "elab: cannot read the TAG_W of every decoder cell"; exit 1; \
+	fi; \
+	params=$$(sed -n 's/^ *parameter \\\([^ ]*\) .*/ -unset \1/p' $(ELAB)/decoders.il | sort -u | tr -d '\n'); \
+	boxes=""; \
+	for width in $$(echo "$$widths" | sort -un); do \
+	  echo "elab: checking plm_bch_dec with TAG_W=$$width"; \
+	  yosys -q -l $(ELAB)/bch_dec_$$width.log -p "$(ELAB_READ) --top plm_bch_dec -G TAG_W=$$width; \
+	    hierarchy -check -top plm_bch_dec; select t:\$$buf; write_rtlil -selected $(ELAB)/buffers_bch_dec_$$width.il; \
+	    select -clear; script syn/elab_unit.ys; blackbox plm_bch_dec; rename plm_bch_dec plm_bch_dec_$$width; \
+	    write_rtlil $(ELAB)/bch_dec_$$width.il" || exit 1; \
+	  $(PYTHON) syn/check_undriven.py $(ELAB)/buffers_bch_dec_$$width.il || exit 1; \
+	  boxes="$$boxes; read_rtlil $(ELAB)/bch_dec_$$width.il; chtype -set plm_bch_dec_$$width t:plm_bch_dec r:TAG_W=$$width %i"; \
+	done; \
+	echo "elab: checking $(TOP)"; \
+	yosys -q -l $(ELAB)/yosys.log -p "read_rtlil $(ELAB)/design.il$$boxes; setparam$$params t:plm_bch_dec_*; \
+	  hierarchy -check -top $(TOP); select =plm_bch_dec_* t:plm_bch_dec_* %u; \
+	  write_rtlil -selected $(ELAB)/boxes.il; select -clear; script syn/elab_checks.ys" || exit 1; \
+	$(PYTHON) syn/check_undriven.py --boxes $(ELAB)/boxes.il
 
 test:
 	$(PYTHON) dv/run_tests.py --no-checks

@@ -2,6 +2,7 @@
 # Test runner
 
 import argparse
+import hashlib
 import json
 import os
 import pathlib
@@ -101,6 +102,8 @@ def tool_environment():
 
 
 ENV = tool_environment()
+# Folder of finished testbench builds that may be taken when their sources match
+PREBUILT = None
 
 
 def run(cmd, log, timeout, cwd=ROOT, env=None):
@@ -170,17 +173,73 @@ def build_key(filelist, top):
     return filelist.replace("/", "_").replace(".", "_") + "__" + top
 
 
+def source_files(obj):
+    # Name the files Verilator read, from its own record, relative to the repository
+    names = []
+    for record in sorted(obj.glob("*__verFiles.dat")):
+        for line in record.read_text().splitlines():
+            if line.startswith("S "):
+                name = pathlib.Path(shlex.split(line)[-1])
+                if name.is_absolute() and ROOT in name.parents:
+                    name = name.relative_to(ROOT)
+                names.append(str(name))
+    return names
+
+
+def fingerprint(names):
+    # Hash the options and the contents of the named files as found in this repository
+    digest = hashlib.sha256(" ".join(VERILATOR_FLAGS).encode())
+    for name in names:
+        path = pathlib.Path(name) if pathlib.Path(name).is_absolute() else ROOT / name
+        digest.update(name.encode() + b"\0")
+        try:
+            digest.update(path.read_bytes())
+        except OSError:
+            return ""
+    return digest.hexdigest()
+
+
+def reuse_build(key, out):
+    # Take a testbench that another tree built from the same sources, such as the mutant baseline
+    # taking the main run's builds
+    if PREBUILT is None:
+        return False
+    origin = PREBUILT / key
+    try:
+        record = json.loads((origin / "sources.json").read_text())
+    except (OSError, ValueError):
+        return False
+    sim = origin / "obj" / "sim"
+    if not record.get("digest") or fingerprint(record["files"]) != record["digest"] or not sim.exists():
+        return False
+    (out / "obj").mkdir(parents=True, exist_ok=True)
+    link = out / "obj" / "sim"
+    if link.is_symlink() or link.exists():
+        link.unlink()
+    link.symlink_to(sim)
+    (out / "build.log").write_text(f"reused {sim}, built from the same sources\n")
+    return True
+
+
 def build_sv(filelist, top, timeout, jobs):
     # Build one file list and top, shared by every test that uses it
-    out = BUILD / "_build" / build_key(filelist, top)
+    key = build_key(filelist, top)
+    out = BUILD / "_build" / key
     out.mkdir(parents=True, exist_ok=True)
+    if reuse_build(key, out):
+        return True, "reused"
     build_cmd = ["verilator", *VERILATOR_FLAGS, *OUTPUT_GROUPS, "-j", str(jobs),
                  "-f", str(ROOT / filelist), "--top-module", top,
                  "-Mdir", str(out / "obj"), "-o", "sim", "+incdir+" + str(ROOT / "rtl" / "common")]
     code = run(build_cmd, out / "build.log", timeout)
-    if code == 0:
-        return True, ""
-    return False, "build failed, see " + str((out / "build.log").relative_to(ROOT))
+    if code != 0:
+        return False, "build failed, see " + str((out / "build.log").relative_to(ROOT))
+
+    # Record the sources, so that another tree can take this build
+    names = source_files(out / "obj")
+    record = {"files": names, "digest": fingerprint(names) if names else ""}
+    (out / "sources.json").write_text(json.dumps(record, indent=1) + "\n")
+    return True, ""
 
 
 def run_sv(name, args, timeout):
@@ -302,7 +361,10 @@ def main():
                         help="tasks run side by side, by default the cores this process may use")
     parser.add_argument("--lists", default="dv/lists", help="folder of list files, relative to the repository")
     parser.add_argument("--no-checks", action="store_true", help="leave out lint and elab")
+    parser.add_argument("--prebuilt", help="folder of testbench builds to take where the sources match")
     options = parser.parse_args()
+    global PREBUILT
+    PREBUILT = pathlib.Path(options.prebuilt).resolve() if options.prebuilt else None
     jobs = max(1, options.jobs)
 
     tests = read_lists(options.names, options.lists)
