@@ -19,7 +19,10 @@ bch_dec          bch_dec_vectors,bch_dec_sim                          1 4 rtl/rx
 rx_framer        rx_framer                                            3 2 rtl/rx/plm_rx_framer.sv rtl/rx/plm_rx_align.sv rtl/rx/plm_rx_hunt.sv rtl/rx/plm_rx_sched.sv
 syndrome_engine  syndrome_engine_stimulus_dense,syndrome_engine_dense 1 0 rtl/rx/plm_syndrome_engine.sv
 window_mem       window_mem_mixed                                     2 1 rtl/rx/plm_window_mem.sv rtl/rx/plm_wm_bank.sv rtl/rx/plm_wm_flip_queue.sv
-rx_decode        rx_decode_stimulus_t4,rx_decode_t4                   2 3 rtl/rx/plm_syn_store.sv rtl/rx/plm_syn_bank.sv rtl/rx/plm_sched.sv rtl/rx/plm_corr_router.sv rtl/rx/plm_rx_decode.sv
+wm_flip_queue    window_mem_mixed                                     1 0 rtl/rx/plm_wm_flip_queue.sv
+rx_decode        rx_decode_stimulus_t4,rx_decode_t4                   1 0 rtl/rx/plm_sched.sv rtl/rx/plm_rx_decode.sv
+syn_store        syn_store_mixed                                      1 1 rtl/rx/plm_syn_store.sv rtl/rx/plm_syn_bank.sv
+corr_router      corr_router_stimulus_random,corr_router_random       0 2 rtl/rx/plm_corr_router.sv
 rx_core          rx_core_ber_t4                                       2 2 rtl/rx/plm_rx_core.sv rtl/rx/plm_rx_ctrl.sv rtl/rx/plm_deframer.sv rtl/rx/plm_dfr_overhead.sv rtl/rx/plm_dfr_pack.sv
 EOF
 }

@@ -18,6 +18,8 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
+FILELIST = ROOT / "rtl" / "plm_fec.f"
 LISTS = ROOT / "dv" / "lists"
 BUILD = ROOT / "build" / "mutants"
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "test", "unit", "class"]
@@ -99,6 +101,64 @@ def read_waivers(known_ids):
         raise TableError(f"waivers.txt lists {len(waivers)} mutants, "
                          f"at most {MAX_WAIVERS} are allowed")
     return waivers
+
+
+def read_equivalent(known_ids):
+    # Map each mutant proved equivalent to the module the proof compares
+    if not EQUIVALENT.exists():
+        return {}
+    modules = {}
+    for number, line in enumerate(EQUIVALENT.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split(None, 2)
+        if len(fields) < 3:
+            raise TableError(f"equivalent.txt line {number}: needs an id, a module and a reason")
+        if fields[0] not in known_ids:
+            raise TableError(f"equivalent.txt line {number}: {fields[0]} is not in the table")
+        modules[fields[0]] = fields[1]
+    return modules
+
+
+def absolute_filelist(root, target):
+    # Rewrite the shipped file list with the paths of one tree
+    lines = []
+    for line in FILELIST.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("//"):
+            continue
+        if line.startswith("+incdir+"):
+            lines.append("+incdir+" + str(root / line[len("+incdir+"):]))
+        else:
+            lines.append(str(root / line))
+    target.write_text("\n".join(lines) + "\n")
+
+
+def prove_equivalent(copy, module, timeout):
+    # Compare the mutated module with the original one in eqy
+    work = copy / "build" / "eqy"
+    work.mkdir(parents=True, exist_ok=True)
+    absolute_filelist(ROOT, work / "gold.f")
+    absolute_filelist(copy, work / "gate.f")
+    sections = []
+    for name in ("gold", "gate"):
+        sections.append(f"[{name}]\nread_slang -D SYNTHESIS -f {work / (name + '.f')} "
+                        f"--top {module}\nprep -top {module}\n")
+    sections.append("[strategy sby]\nuse sby\ndepth 5\nengine smtbmc yices\n")
+    (work / "mutant.eqy").write_text("\n".join(sections))
+    try:
+        process = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=work, capture_output=True,
+                                 text=True, timeout=timeout)
+    except FileNotFoundError:
+        return "UNDECIDED", "eqy not found"
+    except subprocess.TimeoutExpired:
+        return "UNDECIDED", "eqy reached the wall-clock limit"
+    output = process.stdout + process.stderr
+    (work / "eqy.log").write_text(output)
+    if process.returncode == 0 and "Successfully proved designs equivalent" in output:
+        return "EQUIVALENT", f"proved equivalent to {module} by eqy"
+    return "UNDECIDED", f"eqy did not prove {module} equivalent (exit {process.returncode})"
 
 
 def read_list_entries():
@@ -185,7 +245,11 @@ def copy_environment():
 
 def run_copy(copy, jobs, timeout):
     # Run the test runner inside the copy, killing its process group at the wall-clock limit
-    command = [sys.executable, "dv/run_tests.py", "--jobs", str(jobs), "--timeout", str(timeout)]
+    # A copy takes the main run's testbench where its sources match, which spares the baseline
+    # every build.
+    prebuilt = ROOT / os.environ.get("PLM_BUILD", "build") / "test" / "_build"
+    command = [sys.executable, "dv/run_tests.py", "--jobs", str(jobs), "--timeout", str(timeout),
+               "--prebuilt", str(prebuilt)]
     log = copy / "mutant_run.log"
     with open(log, "w") as handle:
         process = subprocess.Popen(command, cwd=copy, stdout=handle, stderr=subprocess.STDOUT,
@@ -304,16 +368,22 @@ def run_baseline(rows, entries, options):
     return passed
 
 
-def run_mutant(row, entries, options, baseline):
+def run_mutant(row, entries, options, baseline, equivalent):
     start = time.time()
     ident = row["id"]
     copy = BUILD / ident
-    if baseline is not None and not baseline[row["test"]]:
+    if baseline is not None and ident not in equivalent and not baseline[row["test"]]:
         return "BASELINE-FAILED", f"{row['test']} fails without the mutant", ""
     copy_repository(copy)
     number, note, diff = apply_mutant(row, copy)
     if number is None:
         return "LINE-GONE", note, ""
+
+    # Prove a mutant listed as equivalent instead of running its test
+    if ident in equivalent and not options.dry_run:
+        say(f"{ident}: proving {equivalent[ident]} equivalent on {row['file']}:{number}")
+        verdict, detail = prove_equivalent(copy, equivalent[ident], options.timeout)
+        return verdict, f"{detail}, {time.time() - start:.0f} s", diff
     # Run the setup tests again only without a baseline to take their stimulus from
     tests = row["tests"]
     setup = tests[:-1]
@@ -360,6 +430,7 @@ def main():
     try:
         rows = read_table()
         waivers = read_waivers({row["id"] for row in rows})
+        equivalent = read_equivalent({row["id"] for row in rows})
     except TableError as error:
         print(f"mutants: {error}")
         print("TEST FAILED")
@@ -393,13 +464,14 @@ def main():
 
     baseline = None
     if not options.dry_run and not options.no_baseline:
-        baseline = run_baseline(selected, entries, options)
+        baseline = run_baseline([row for row in selected if row["id"] not in equivalent],
+                                entries, options)
 
     # Run the mutants side by side
     verdicts = {}
     jobs = 1 if options.dry_run else options.jobs
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_mutant, row, entries, options, baseline): row
+        futures = {pool.submit(run_mutant, row, entries, options, baseline, equivalent): row
                    for row in selected}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]

@@ -653,6 +653,60 @@ module tb_plm_syn_store;
     step();
   endtask
 
+  // Read an entry while its arrival waits for the read port, then write it back
+  // A read of the same banks one cycle earlier keeps the arrival in the bank's arrival register,
+  // so the second read must take it from there and report the lane as merged.
+  task automatic directed_arrival(int unsigned group, int unsigned lane);
+    tb_group item;
+    plm_syn_t value;
+    logic merged;
+    int unsigned codeword;
+    int unsigned blocker;
+    codeword = Lanes * group + lane;
+    blocker = (group + PLM_GROUP_BANKS) % PLM_GROUP_CYCLES;
+    $display("directed arrival held: slot %0d codeword %0d, blocking group %0d", forming, codeword,
+             blocker);
+    wait_idle(100);
+
+    // Send the arrival beside a read of the same banks, then read its entry
+    present_arrival(0, forming, codeword, random_syn());
+    present_issue(forming, blocker, 1'b0);
+    step();
+    present_issue(forming, group, 1'b0);
+    step();
+    step();
+    if (!issue_valid) fail("directed arrival read returned nothing");
+    value  = issue_data[lane];
+    merged = issue_merged[lane];
+    if (merged !== 1'b1) fail("directed arrival read not merged");
+    step();
+
+    // Write the lane back as a decoder would, then read it again
+    item = new();
+    item.slot = forming;
+    item.group = group;
+    item.lane_valid = '0;
+    item.plain = '0;
+    for (int unsigned index = 0; index < Lanes; index++) begin
+      item.value[index] = '0;
+      item.delta[index] = '0;
+    end
+    item.lane_valid[lane] = 1'b1;
+    item.plain[lane] = !merged;
+    item.delta[lane] = value;
+    item.value[lane] = merged ? item.delta[lane] : value ^ item.delta[lane];
+    present_writeback(item);
+    step();
+    wait_idle(100);
+    present_issue(forming, group, 1'b0);
+    step();
+    step();
+    if (issue_data[lane] != '0) begin
+      fail($sformatf("directed arrival entry %h after the write-back", issue_data[lane]));
+    end
+    step();
+  endtask
+
   // Load one bank FIFO at the highest rate the room flag allows while issue reads hold its head
   task automatic directed_burst(int unsigned bank, int unsigned prefill);
     int unsigned row;
@@ -807,6 +861,7 @@ module tb_plm_syn_store;
     directed_writeback("update in the read cycle", 3, 9, 1, 0);
     directed_writeback("update just applied", 6, 17, 4, 2);
     directed_writeback("settled entry", 5, 40, 7, 100);
+    directed_arrival(10, 3);
     for (int unsigned prefill = 0; prefill <= Ports; prefill++) begin
       directed_burst(5 + 8 * (prefill % 4), prefill);
     end
