@@ -32,10 +32,10 @@ module plm_corr_router
   localparam int unsigned K = PLM_ROUTE_K;
   localparam int unsigned FlipK = PLM_ROUTE_K;
 
-  // Use three of the write ports of each store bank
+  // Use PLM_STORE_K of the write ports of each store bank
   // At the target error rates a pass then needs at most three extra router cycles, against one
   // with four ports, and the selection and delta logic of the fourth port are saved.
-  localparam int unsigned StoreK = PLM_ROUTE_K < 3 ? PLM_ROUTE_K : 3;
+  localparam int unsigned StoreK = PLM_STORE_K;
   localparam int unsigned FewestK = StoreK < FlipK ? StoreK : FlipK;
   localparam int unsigned MostK = StoreK > FlipK ? StoreK : FlipK;
   localparam int unsigned SlotW = $clog2(MostK);
@@ -742,9 +742,9 @@ module plm_corr_router
 
   // Hold on any low room flag, sampled into one register
   // A write presented in cycle y was loaded while hold_q was low in cycle y-1, so every flag
-  // was high in cycle y-2, when its bank had at least PLM_ROOM_MARK free entries. Between that
-  // flag and the write the bank takes only the writes of cycles y-2, y-1 and y, at most 3 K,
-  // so PLM_ROUTE_INFLIGHT of 3 covers this pipeline.
+  // was high in cycle y-2, when its bank had at least its room mark free. Between that flag and
+  // the write the bank takes only the writes of cycles y-2, y-1 and y, which PLM_ROOM_MARK and
+  // PLM_STORE_ROOM_MARK cover.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= 1'b1;
@@ -795,7 +795,7 @@ module plm_corr_router
   end
 
   for (genvar bank = 0; bank < PLM_STORE_BANKS; bank++) begin : g_upd_mark
-    `PLM_ASSERT(UpdWithinMark, clk_i, rst_ni, upd_since[bank] <= PLM_ROOM_MARK)
+    `PLM_ASSERT(UpdWithinMark, clk_i, rst_ni, upd_since[bank] <= PLM_STORE_ROOM_MARK)
   end
 
   for (genvar bank = 0; bank < PLM_FLIP_BANKS; bank++) begin : g_flip_mark
@@ -822,7 +822,9 @@ module plm_corr_router
   `PLM_ASSERT_INIT(GroupInOneHalf, PLM_HALF_BITS % PLM_NDEC == 0)
   `PLM_ASSERT_INIT(PartsInOtherSlots, PLM_PAIR_SLOTS > 2)
   `PLM_ASSERT_INIT(PortsInRange, StoreK <= K && FlipK <= K && FewestK >= 1)
-  `PLM_ASSERT_INIT(MarkCoversPipeline, PLM_ROOM_MARK >= 3 * MostK)
+  `PLM_ASSERT_INIT(MarkCoversPipeline, PLM_ROOM_MARK >= 3 * FlipK)
+  `PLM_ASSERT_INIT(StoreMarkCoversPipeline,
+                   PLM_STORE_INFLIGHT >= 3 && PLM_STORE_ROOM_MARK >= PLM_STORE_INFLIGHT * StoreK)
   `PLM_ASSERT_INIT(BacklogFits, Depth + 2 < (1 << PLM_ROUTER_FIFO_W))
 
 endmodule

@@ -40,8 +40,15 @@ package plm_rx_decode_pkg;
 
   // Free entries a bank FIFO keeps for the writes in flight, and the FIFO depths
   localparam int unsigned PLM_ROOM_MARK = PLM_ROUTE_K * PLM_ROUTE_INFLIGHT;
-  localparam int unsigned PLM_UPD_FIFO_DEPTH = 32;
+  localparam int unsigned PLM_UPD_FIFO_DEPTH = 16;
   localparam int unsigned PLM_FLIP_FIFO_DEPTH = 32;
+
+  // Store bank write ports in use, and the cycles and free entries their writes need
+  // The router writes a store bank on ports 0 to PLM_STORE_K - 1 only, and at most three
+  // cycles after a high room flag, so the store FIFO keeps a smaller mark than the window memory.
+  localparam int unsigned PLM_STORE_K = 3;
+  localparam int unsigned PLM_STORE_INFLIGHT = 3;
+  localparam int unsigned PLM_STORE_ROOM_MARK = PLM_STORE_K * PLM_STORE_INFLIGHT;
 
   // Router input FIFO, one entry per issue credit
   localparam int unsigned PLM_ROUTER_FIFO_DEPTH = 24;

@@ -17,11 +17,11 @@ module plm_syn_bank
     input  plm_bank_op_t                        writeback_i,
     input  logic                                writeback_plain_i,
     input  plm_bank_op_t                        arrive_i,
-    input  plm_bank_op_t                        upd_i              [   PLM_ROUTE_K],
+    input  plm_bank_op_t                        upd_i             [   PLM_ROUTE_K],
     output logic                                upd_room_o,
-    input  plm_code_e                           pair_code_i        [PLM_PAIR_SLOTS],
-    output logic           [PLM_STORE_ROWS-1:0] departing_nonzero_o,
-    output logic           [PLM_STORE_ROWS-1:0] draining_nonzero_o,
+    input  plm_code_e                           pair_code_i       [PLM_PAIR_SLOTS],
+    input  logic                                summary_draining_i,
+    output logic           [PLM_STORE_ROWS-1:0] summary_nonzero_o,
     output logic           [PLM_PAIR_SLOTS-1:0] slot_idle_o,
     output logic                                idle_o
 );
@@ -32,7 +32,7 @@ module plm_syn_bank
   localparam int unsigned RamWidth = $bits(plm_syn_t);
   localparam int unsigned MacroWidth = 64;
   localparam int unsigned Depth = PLM_UPD_FIFO_DEPTH;
-  localparam int unsigned Writes = PLM_ROUTE_K;
+  localparam int unsigned Writes = PLM_STORE_K;
   localparam int unsigned ColumnW = $clog2(Writes);
   localparam int unsigned Columns = 1 << ColumnW;
   localparam int unsigned PointerW = $clog2(Depth);
@@ -61,7 +61,8 @@ module plm_syn_bank
   endfunction
 
   // Entry flags, a slot clears in one cycle
-  logic [PLM_PAIR_SLOTS-1:0][PLM_STORE_ROWS-1:0] written_q;
+  // An entry whose flags are both low reads as zero, whether it was written since the clear or
+  // not, so no separate written flag is kept.
   logic [PLM_PAIR_SLOTS-1:0][PLM_STORE_ROWS-1:0] low_nonzero_q;
   logic [PLM_PAIR_SLOTS-1:0][PLM_STORE_ROWS-1:0] seventh_nonzero_q;
 
@@ -169,12 +170,12 @@ module plm_syn_bank
   // Bypass the two writes a read can miss
   // The macro returns the old word for an address written at the read edge, and the word in
   // the write stage is written only at the next edge.
-  function automatic plm_syn_t stored_value(plm_store_key_t key, plm_syn_t raw, logic written,
+  function automatic plm_syn_t stored_value(plm_store_key_t key, plm_syn_t raw, logic nonzero,
                                             logic write_valid, entry_t write, logic last_valid,
                                             entry_t last);
     if (write_valid && write.key == key) return write.value;
     if (last_valid && last.key == key) return last.value;
-    return written ? raw : '0;
+    return nonzero ? raw : '0;
   endfunction
 
   // Merge the read word with the operation
@@ -185,7 +186,8 @@ module plm_syn_bank
     merge_old = stored_value(
       read_q.key,
       read_data[read_q.key.slot[0]],
-      written_q[read_q.key.slot][read_q.key.row],
+      low_nonzero_q[read_q.key.slot][read_q.key.row] ||
+          seventh_nonzero_q[read_q.key.slot][read_q.key.row],
       write_valid_q,
       write_q,
       last_valid_q,
@@ -214,21 +216,18 @@ module plm_syn_bank
     last_q <= write_q;
   end
 
-  // Track written and nonzero entries
+  // Track nonzero entries
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      written_q <= '0;
       low_nonzero_q <= '0;
       seventh_nonzero_q <= '0;
     end else begin
       if (write_valid_q) begin
-        written_q[write_q.key.slot][write_q.key.row] <= 1'b1;
         low_nonzero_q[write_q.key.slot][write_q.key.row] <=
             |{write_q.value.s5, write_q.value.s3, write_q.value.s1};
         seventh_nonzero_q[write_q.key.slot][write_q.key.row] <= |write_q.value.s7;
       end
       if (clear_i) begin
-        written_q[clear_slot_i] <= '0;
         low_nonzero_q[clear_slot_i] <= '0;
         seventh_nonzero_q[clear_slot_i] <= '0;
       end
@@ -324,14 +323,22 @@ module plm_syn_bank
       write_ptr_q <= write_ptr_q + pointer_t'(write_count);
       read_ptr_q <= read_ptr_q + pointer_t'(serve_head);
       fill_q <= fill_d;
-      room_q <= fill_d <= fill_t'(Depth - PLM_ROOM_MARK);
+      room_q <= fill_d <= fill_t'(Depth - PLM_STORE_ROOM_MARK);
     end
   end
 
   assign upd_room_o = room_q;
 
+  // Mark the spare write ports, which the router leaves idle
+  for (genvar port = Writes; port < PLM_ROUTE_K; port++) begin : g_spare
+    logic unused_port;
+    assign unused_port = ^upd_i[port];
+  end
+
   // Take in every queued update of the issued entry
   // Entries stay queued and are applied later, which the write-back of the entry relies on.
+  // Router writes in the read cycle are left out, because a pair is read only after every
+  // group that can update it has retired (IssueNoRouterWrite).
   plm_syn_t taken;
   logic taken_any;
 
@@ -341,12 +348,6 @@ module plm_syn_bank
     for (int unsigned entry = 0; entry < Depth; entry++) begin
       if (fifo_valid_q[entry] && fifo_q[entry].key == issue_key_i) begin
         taken = taken ^ fifo_q[entry].value;
-        taken_any = 1'b1;
-      end
-    end
-    for (int unsigned port = 0; port < Writes; port++) begin
-      if (upd_i[port].valid && upd_i[port].key == issue_key_i) begin
-        taken = taken ^ upd_i[port].value;
         taken_any = 1'b1;
       end
     end
@@ -360,19 +361,19 @@ module plm_syn_bank
     end
   end
 
+  // Register the key and the updates taken in every cycle, the store samples them after issue_i
   always_ff @(posedge clk_i) begin
-    if (issue_i) begin
-      issue_key_q <= issue_key_i;
-      taken_q <= taken;
-      taken_any_q <= taken_any;
-    end
+    issue_key_q <= issue_key_i;
+    taken_q <= taken;
+    taken_any_q <= taken_any;
   end
 
   // Return the issued entry with the bypass and the updates taken in
   assign issue_data_o = taken_q ^ stored_value(
       issue_key_q,
       read_data[issue_key_q.slot[0]],
-      written_q[issue_key_q.slot][issue_key_q.row],
+      low_nonzero_q[issue_key_q.slot][issue_key_q.row] ||
+          seventh_nonzero_q[issue_key_q.slot][issue_key_q.row],
       write_valid_q,
       write_q,
       last_valid_q,
@@ -417,13 +418,14 @@ module plm_syn_bank
   assign slot_idle_o = slot_idle_q;
   assign idle_o = idle_q;
 
-  // Register the nonzero entries of the summarised slots under their codes
-  // Every bank keeps its own copy of the two slots and registers the selected rows, because one
-  // slot register for all banks fans out to about a thousand selects.
+  // Register the nonzero entries of one summarised slot under its code
+  // Every bank keeps its own copy of the two slots, because one slot register for all banks
+  // fans out to about a thousand selects. The departing slot is selected unless
+  // summary_draining_i is high.
   plm_pair_slot_t departing_slot_q;
   plm_pair_slot_t draining_slot_q;
-  logic [PLM_STORE_ROWS-1:0] departing_nonzero_q;
-  logic [PLM_STORE_ROWS-1:0] draining_nonzero_q;
+  plm_pair_slot_t summary_slot;
+  logic [PLM_STORE_ROWS-1:0] summary_nonzero_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -435,18 +437,16 @@ module plm_syn_bank
     end
   end
 
+  assign summary_slot = summary_draining_i ? draining_slot_q : departing_slot_q;
+
   always_ff @(posedge clk_i) begin
     for (int unsigned row = 0; row < PLM_STORE_ROWS; row++) begin
-      departing_nonzero_q[row] <= low_nonzero_q[departing_slot_q][row] ||
-          (pair_code_i[departing_slot_q] == PLM_CODE_T4 &&
-           seventh_nonzero_q[departing_slot_q][row]);
-      draining_nonzero_q[row] <= low_nonzero_q[draining_slot_q][row] ||
-          (pair_code_i[draining_slot_q] == PLM_CODE_T4 && seventh_nonzero_q[draining_slot_q][row]);
+      summary_nonzero_q[row] <= low_nonzero_q[summary_slot][row] ||
+          (pair_code_i[summary_slot] == PLM_CODE_T4 && seventh_nonzero_q[summary_slot][row]);
     end
   end
 
-  assign departing_nonzero_o = departing_nonzero_q;
-  assign draining_nonzero_o  = draining_nonzero_q;
+  assign summary_nonzero_o = summary_nonzero_q;
 
   // FIFO, register and pipeline invariants
   // The checking logic is left out of synthesis, where the assertions expand to nothing.
@@ -456,6 +456,8 @@ module plm_syn_bank
   logic writeback_key_pending;
   logic [Writes-1:0] port_key_out_of_range;
   logic [Writes-1:0] port_gap;
+  logic [Writes-1:0] port_holds_issue_key;
+  logic [PLM_ROUTE_K-1:0] spare_port_valid;
   count_t [PLM_PAIR_SLOTS-1:0] count_check;
   int unsigned room_low_cycles;
   int unsigned writeback_wait;
@@ -470,6 +472,10 @@ module plm_syn_bank
       port_holds_writeback_key[port] = upd_i[port].valid && upd_i[port].key == writeback_q.key;
       port_key_out_of_range[port] = upd_i[port].valid && 32'(upd_i[port].key.row) >= PLM_STORE_ROWS;
       port_gap[port] = port > 0 && upd_i[port].valid && !upd_i[port-1].valid;
+      port_holds_issue_key[port] = issue_i && upd_i[port].valid && upd_i[port].key == issue_key_i;
+    end
+    for (int unsigned port = 0; port < PLM_ROUTE_K; port++) begin
+      spare_port_valid[port] = port >= Writes && upd_i[port].valid;
     end
     writeback_key_pending = fifo_holds_writeback_key != '0 || port_holds_writeback_key != '0 ||
         (arrive_valid_q && arrive_q.key == writeback_q.key) ||
@@ -505,11 +511,13 @@ module plm_syn_bank
 
   `PLM_ASSERT(FifoNoOverflow, clk_i, rst_ni, 32'(fill_q) + 32'(write_count) <= Depth)
   `PLM_ASSERT(FifoWriteWithinMark, clk_i, rst_ni,
-              write_count != '0 |-> room_q || room_low_cycles < PLM_ROUTE_INFLIGHT - 1)
+              write_count != '0 |-> room_q || room_low_cycles < PLM_STORE_INFLIGHT - 1)
   `PLM_ASSERT(FifoFillMatchesValid, clk_i, rst_ni, 32'(fill_q) == 32'($countones(fifo_valid_q)))
   `PLM_ASSERT(FifoHeadValidWhenFilled, clk_i, rst_ni, fill_q != '0 |-> head_valid)
   `PLM_ASSERT(UpdateKeyInRange, clk_i, rst_ni, port_key_out_of_range == '0)
   `PLM_ASSERT(UpdatePortsPacked, clk_i, rst_ni, port_gap == '0)
+  `PLM_ASSERT(SparePortsUnused, clk_i, rst_ni, spare_port_valid == '0)
+  `PLM_ASSERT(IssueNoRouterWrite, clk_i, rst_ni, port_holds_issue_key == '0)
   `PLM_ASSERT(ArrivalNeverLost, clk_i, rst_ni,
               !(arrive_i.valid && arrive_valid_q && !serve_arrival))
   `PLM_ASSERT(ArrivalKeyInRange, clk_i, rst_ni,
@@ -531,7 +539,8 @@ module plm_syn_bank
   `PLM_ASSERT(CountMatchesContents, clk_i, rst_ni, count_q == count_check)
   `PLM_ASSERT_INIT(FifoDepthPowerOfTwo, Depth == (1 << PointerW))
   `PLM_ASSERT_INIT(FifoColumnsEven, Depth % Columns == 0)
-  `PLM_ASSERT_INIT(MarkBelowDepth, PLM_ROOM_MARK < Depth)
+  `PLM_ASSERT_INIT(MarkBelowDepth, PLM_STORE_ROOM_MARK < Depth)
+  `PLM_ASSERT_INIT(StorePortsFit, Writes <= PLM_ROUTE_K)
   `PLM_ASSERT_INIT(RowsFitMacro, PLM_STORE_ROWS <= (1 << PLM_STORE_ROW_W))
 `endif
 

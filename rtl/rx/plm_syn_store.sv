@@ -158,29 +158,29 @@ module plm_syn_store
   logic [Banks-1:0] bank_issue_merged;
   logic [Banks-1:0] bank_idle;
   logic [Banks-1:0][PLM_PAIR_SLOTS-1:0] bank_slot_idle;
-  logic [Banks-1:0][Rows-1:0] bank_departing_nonzero;
-  logic [Banks-1:0][Rows-1:0] bank_draining_nonzero;
+  logic [Banks-1:0][Rows-1:0] bank_summary_nonzero;
+  logic summary_draining;
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     plm_syn_bank u_bank (
-        .clk_i              (clk_i),
-        .rst_ni             (rst_ni),
-        .clear_i            (boundary_i),
-        .clear_slot_i       (forming_pair_i),
-        .issue_i            (issue_read[bank]),
-        .issue_key_i        (issue_key),
-        .issue_data_o       (bank_issue_data[bank]),
-        .issue_merged_o     (bank_issue_merged[bank]),
-        .writeback_i        (writeback_op[bank]),
-        .writeback_plain_i  (writeback_plain[bank]),
-        .arrive_i           (arrive_op[bank]),
-        .upd_i              (upd_i[bank]),
-        .upd_room_o         (upd_room_o[bank]),
-        .pair_code_i        (pair_code_i),
-        .departing_nonzero_o(bank_departing_nonzero[bank]),
-        .draining_nonzero_o (bank_draining_nonzero[bank]),
-        .slot_idle_o        (bank_slot_idle[bank]),
-        .idle_o             (bank_idle[bank])
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .clear_i           (boundary_i),
+        .clear_slot_i      (forming_pair_i),
+        .issue_i           (issue_read[bank]),
+        .issue_key_i       (issue_key),
+        .issue_data_o      (bank_issue_data[bank]),
+        .issue_merged_o    (bank_issue_merged[bank]),
+        .writeback_i       (writeback_op[bank]),
+        .writeback_plain_i (writeback_plain[bank]),
+        .arrive_i          (arrive_op[bank]),
+        .upd_i             (upd_i[bank]),
+        .upd_room_o        (upd_room_o[bank]),
+        .pair_code_i       (pair_code_i),
+        .summary_draining_i(summary_draining),
+        .summary_nonzero_o (bank_summary_nonzero[bank]),
+        .slot_idle_o       (bank_slot_idle[bank]),
+        .idle_o            (bank_idle[bank])
     );
   end
 
@@ -257,9 +257,9 @@ module plm_syn_store
 
   assign summary_taken_o = summary_taken_q;
 
-  // Capture both slots' nonzero vectors, then count over three stages
-  logic [Banks-1:0][Rows-1:0] departing_vector_q;
-  logic [Banks-1:0][Rows-1:0] draining_vector_q;
+  // Count the departing rows at the capture, then take the draining rows a cycle later
+  // The bank registers hold the departing slot's rows until capture_q switches their select,
+  // and neither slot is written for many cycles after the capture, so no copy is kept here.
   logic [Banks-1:0][BankCountW-1:0] bank_count_q;
   logic [Banks-1:0] bank_draining_q;
   partial_t [Partials-1:0] partial_q;
@@ -269,15 +269,17 @@ module plm_syn_store
   logic [2:0] summary_stage_q;
   logic [2:0] summary_marked_q;
 
+  assign summary_draining = capture_q;
+
   always_ff @(posedge clk_i) begin
     if (capture_q) begin
-      departing_vector_q <= bank_departing_nonzero;
-      draining_vector_q  <= bank_draining_nonzero;
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        bank_count_q[bank] <= count_rows(bank_summary_nonzero[bank]);
+      end
     end
     if (summary_stage_q[0]) begin
       for (int unsigned bank = 0; bank < Banks; bank++) begin
-        bank_count_q[bank] <= count_rows(departing_vector_q[bank]);
-        bank_draining_q[bank] <= |draining_vector_q[bank];
+        bank_draining_q[bank] <= |bank_summary_nonzero[bank];
       end
     end
     if (summary_stage_q[1]) begin

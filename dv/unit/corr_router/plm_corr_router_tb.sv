@@ -64,6 +64,7 @@ module plm_corr_router_tb;
   int unsigned freeze_permille;
   int unsigned late_flag;
   int unsigned fifo_depth[Banks];
+  int unsigned room_mark[Banks];
 
   // Run state
   int trace;
@@ -184,12 +185,12 @@ module plm_corr_router_tb;
       // Check the writes against the room flag and the FIFO depth
       since_room[bank] = (bank < StoreBanks ? upd_room[bank] : flip_room[bank-StoreBanks]) ?
           writes : since_room[bank] + writes;
-      if (since_room[bank] > PLM_ROOM_MARK) begin
+      if (since_room[bank] > room_mark[bank]) begin
         fail($sformatf(
              "bank %0d took %0d writes since its room flag was high, mark %0d",
              bank,
              since_room[bank],
-             PLM_ROOM_MARK
+             room_mark[bank]
              ));
       end
       if (fill[bank] + writes > fifo_depth[bank]) begin
@@ -208,8 +209,8 @@ module plm_corr_router_tb;
       end else if (fill[bank] > 0 && $urandom_range(99) < drain_percent) begin
         fill[bank]--;
       end
-      room_next[bank] = fifo_depth[bank] - (late_flag != 0 ? start_fill : fill[bank]) >=
-          PLM_ROOM_MARK;
+      room_next[bank] = fifo_depth[bank] -
+          (late_flag != 0 && bank >= StoreBanks ? start_fill : fill[bank]) >= room_mark[bank];
     end
 
     if (writeback.valid) begin
@@ -250,7 +251,7 @@ module plm_corr_router_tb;
     trace = $fopen("trace.txt", "w");
     $fdisplay(trace, "stimulus %s", path);
     $fdisplay(trace, "K %0d %0d", u_dut.StoreK, u_dut.FlipK);
-    $fdisplay(trace, "mark %0d", PLM_ROOM_MARK);
+    $fdisplay(trace, "mark %0d %0d", PLM_STORE_ROOM_MARK, PLM_ROOM_MARK);
     load_stimulus(path);
     $display("drain %0d %%, freeze %0d per mille, late flag %0d", drain_percent, freeze_permille,
              late_flag);
@@ -261,6 +262,7 @@ module plm_corr_router_tb;
       frozen[bank] = 0;
       max_fill[bank] = 0;
       fifo_depth[bank] = bank < StoreBanks ? PLM_UPD_FIFO_DEPTH : PLM_FLIP_FIFO_DEPTH;
+      room_mark[bank] = bank < StoreBanks ? PLM_STORE_ROOM_MARK : PLM_ROOM_MARK;
     end
     room_next = '1;
     upd_room = '1;

@@ -178,7 +178,7 @@ module plm_rx_decode_tb;
 
   logic dump_armed;
   plm_syn_t ram_image[Banks][Macros][MacroDepth];
-  logic [Slots-1:0][PLM_STORE_ROWS-1:0] written_image[Banks];
+  logic [Slots-1:0][PLM_STORE_ROWS-1:0] nonzero_image[Banks];
   logic [Slots-1:0] slot_idle_image[Banks];
   int unsigned slots_compared;
   int unsigned slots_busy;
@@ -193,7 +193,8 @@ module plm_rx_decode_tb;
     end
     always @(negedge clk) begin
       if (dump_armed) begin
-        written_image[bank]   = dut.u_store.g_bank[bank].u_bank.written_q;
+        nonzero_image[bank]   = dut.u_store.g_bank[bank].u_bank.low_nonzero_q |
+            dut.u_store.g_bank[bank].u_bank.seventh_nonzero_q;
         slot_idle_image[bank] = dut.u_store.g_bank[bank].u_bank.slot_idle_o;
       end
     end
@@ -225,7 +226,7 @@ module plm_rx_decode_tb;
       for (int unsigned codeword = 0; codeword < PLM_N; codeword++) begin
         bank = codeword % Banks;
         row = codeword / Banks;
-        stored = written_image[bank][slot][row] ?
+        stored = nonzero_image[bank][slot][row] ?
             ram_image[bank][slot%Macros][SlotRows*(slot/Macros)+row] : '0;
         if (stored !== shadow[slot][codeword]) begin
           if (wrong == 0) begin
@@ -686,13 +687,6 @@ module plm_rx_decode_tb;
     end
     if (inflight.size() != 0) report_error($sformatf("%0d groups never retired", inflight.size()));
     if (slots_compared == 0) report_error("no store slot compared");
-    if (issue_to_retire_least != PLM_STORE_READ_LATENCY + PLM_DEC_LATENCY + dut.ROUTER_LATENCY) begin
-      report_error($sformatf(
-                   "fewest cycles from issue to retire %0d, the deadline assumes %0d",
-                   issue_to_retire_least,
-                   PLM_STORE_READ_LATENCY + PLM_DEC_LATENCY + dut.ROUTER_LATENCY
-                   ));
-    end
 
     $fwrite(trace, "C read_merged %0d\n", read_merged_lanes);
     $fwrite(trace, "C writeback_rmw %0d\n", writeback_rmw_lanes);

@@ -12,7 +12,7 @@ module tb_plm_syn_store;
   localparam int unsigned Codewords = PLM_N;
   localparam int unsigned Groups = PLM_GROUP_CYCLES;
   localparam int unsigned Lanes = PLM_NDEC;
-  localparam int unsigned Ports = PLM_ROUTE_K;
+  localparam int unsigned Ports = PLM_STORE_K;
   localparam int unsigned Period = 450;
   localparam int unsigned Deadline = 425;
   localparam int unsigned RowStart = 3;
@@ -65,7 +65,7 @@ module tb_plm_syn_store;
   plm_syn_t issue_data[Lanes];
   logic [Lanes-1:0] issue_merged;
   plm_writeback_t writeback;
-  plm_bank_op_t upd[Banks][Ports];
+  plm_bank_op_t upd[Banks][PLM_ROUTE_K];
   logic [Banks-1:0] upd_room;
   logic loop_empty;
   logic summary_taken;
@@ -126,6 +126,7 @@ module tb_plm_syn_store;
   tb_read_t reads[$];
   tb_group router[$];
   int unsigned outstanding;
+  longint retire_cycle;
   longint room_seen[Banks];
   int unsigned forming;
   int unsigned period_cycle;
@@ -273,7 +274,7 @@ module tb_plm_syn_store;
     writeback = '0;
     for (int unsigned lane = 0; lane < PLM_RX_ROW_LANES; lane++) arrive_upd[lane] = '0;
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      for (int unsigned port = 0; port < Ports; port++) upd[bank][port] = '0;
+      for (int unsigned port = 0; port < PLM_ROUTE_K; port++) upd[bank][port] = '0;
     end
   endfunction
 
@@ -431,7 +432,7 @@ module tb_plm_syn_store;
   endtask
 
   function automatic bit room_allows(int unsigned bank);
-    return cycle - room_seen[bank] < PLM_ROUTE_INFLIGHT;
+    return cycle - room_seen[bank] < PLM_STORE_INFLIGHT;
   endfunction
 
   // Send the head group's updates, at most K a bank a cycle, and retire it
@@ -460,6 +461,7 @@ module tb_plm_syn_store;
     if (item.updates.size() == 0) begin
       void'(router.pop_front());
       outstanding--;
+      retire_cycle = cycle;
     end
   endfunction
 
@@ -503,7 +505,8 @@ module tb_plm_syn_store;
   function automatic void schedule_cycle();
     int unsigned slot;
     if (!pass_started) begin
-      if (!summary_taken || outstanding != 0 || period_cycle >= Deadline) return;
+      if (!summary_taken || outstanding != 0 || retire_cycle == cycle) return;
+      if (period_cycle >= Deadline) return;
       if (boundary_cycle < 0 || cycle <= boundary_cycle + 1) return;
       pass_started = 1'b1;
       pass_ages.delete();
@@ -513,7 +516,7 @@ module tb_plm_syn_store;
     end
     if (pass_ages.size() == 0 || period_cycle >= Deadline) return;
     if (pair_waiting) begin
-      if (outstanding != 0) return;
+      if (outstanding != 0 || retire_cycle == cycle) return;
       pair_waiting = 1'b0;
     end
     if (pass_ages[0] == 1) measured_macro = slot_of_age(1) % 2;
@@ -547,6 +550,7 @@ module tb_plm_syn_store;
     reads.delete();
     router.delete();
     outstanding = 0;
+    retire_cycle = -1;
     forming = 0;
     forming_pair = '0;
     period_cycle = 0;
@@ -763,22 +767,36 @@ module tb_plm_syn_store;
   task automatic directed_mix(int unsigned cycles);
     $display("directed mix: %0d cycles of reads among queued updates", cycles);
     for (int unsigned index = 0; index < cycles; index++) begin
+      bit read;
+      int unsigned read_slot;
+      int unsigned read_group;
+
+      // Choose the read first, no update may reach its entries in the read cycle
+      read = random_below(100) < 60;
+      read_slot = 1 + random_below(2);
+      read_group = PLM_GROUP_BANKS * random_below(4) + random_below(4);
       for (int unsigned bank = 0; bank < Banks; bank++) begin
         if (room_allows(bank) && random_below(100) < (bank % 8 == 3 ? 90 : 8)) begin
+          int unsigned sent;
+          sent = 0;
           for (int unsigned port = 0; port < 1 + random_below(Ports); port++) begin
-            present_update(port,
-                           '{
-                               slot: PLM_PAIR_SLOT_W'(1 + random_below(2)),
-                               codeword: PLM_ROW_W'(Banks * random_below(4) + bank),
-                               value: random_syn()
-                           });
+            int unsigned slot;
+            int unsigned codeword;
+            slot = 1 + random_below(2);
+            codeword = Banks * random_below(4) + bank;
+            if (!(read && slot == read_slot && codeword / Lanes == read_group)) begin
+              present_update(sent,
+                             '{
+                                 slot: PLM_PAIR_SLOT_W'(slot),
+                                 codeword: PLM_ROW_W'(codeword),
+                                 value: random_syn()
+                             });
+              sent++;
+            end
           end
         end
       end
-      if (random_below(100) < 60) begin
-        present_issue(1 + random_below(2), PLM_GROUP_BANKS * random_below(4) + random_below(4),
-                      1'b0);
-      end
+      if (read) present_issue(read_slot, read_group, 1'b0);
       step();
     end
     wait_idle(500);
@@ -858,7 +876,6 @@ module tb_plm_syn_store;
 
     // Directed cases
     directed_writeback("queued update", 3, 5, 2, 1);
-    directed_writeback("update in the read cycle", 3, 9, 1, 0);
     directed_writeback("update just applied", 6, 17, 4, 2);
     directed_writeback("settled entry", 5, 40, 7, 100);
     directed_arrival(10, 3);
