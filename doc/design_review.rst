@@ -330,3 +330,78 @@ plan of the change alone, before its tests ran.
        the first appended update goes. An assertion requires a valid head in a
        queue that is not empty.
      - ``HeadHeldWhileQueued`` in every decode test
+
+Decode-loop rebuild
+-------------------
+
+The decode loop was rebuilt after synthesis showed that its shared enable, the
+store bank ready and the departing-pair summary missed 450 MHz, that the router
+crossbar did not finish mapping, and that the window memory's merging flip
+queues made it about 3 million cells. The change was reviewed against the
+requirements and the plan before its RTL was written, and its protocol was
+model-checked (``make model``) before the RTL. R5 and R6 above are replaced by
+this design: flips still stay queued across a boundary, but a full bank FIFO
+now holds only the router.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - A crossing update waits in a bank FIFO while its entry is issued. The
+       read takes it in, and a write-back made without a read stores the
+       corrected value, after which the queued update lands a second time.
+     - serious
+     - The issue read leaves the updates it takes in where they are and flags
+       the lane as merged. A merged lane writes back by read-modify-write, an
+       unmerged lane by a plain write.
+     - ``rx_decode_writeback``, ``rx_decode_writeback_t3`` (coverage
+       ``read_merged`` and ``writeback_rmw``), the D1 case of ``syn_store``,
+       decode pipeline model counterexamples 1 and 4
+   * - D2
+     - Several groups are still between the room check and a bank FIFO when
+       its flag is sampled, so a one-cycle high mark lets them overflow it.
+     - serious
+     - The router holds on a registered OR of the room flags, and the mark
+       leaves room for ``PLM_ROUTE_INFLIGHT`` cycles of ``PLM_ROUTE_K`` writes
+       after a flag was seen high. Assertions in the router and in both bank
+       FIFOs count the writes since each flag was last high.
+     - ``rx_decode_crowd``, ``corr_router_dense``, ``syn_store_heavy``,
+       ``window_mem_dense``, model counterexample 2
+   * - D3
+     - A noisy line lane sends every row-part update to one store bank, the
+       pass overruns, and an ``RX_PASSES`` change at that boundary lets a pair
+       be read while updates of the previous pass are still in the router.
+     - serious
+     - The first read of a pass waits until every group of the previous pass
+       has retired, and such a pass is counted in ``RX_CNT_LATE_PASSES``. The
+       issue deadline is a target from registered counts. The store has eight
+       pair slots and clears a slot a full period after it departs.
+     - ``rx_decode_noisy_lane``, ``rx_decode_noisy_lane_t3``,
+       ``rx_noisy_lane``, model counterexamples 3 and 6
+   * - D4
+     - The stored-syndrome invariant fails on a correct design while a flip is
+       in memory and its crossing update still waits in a store FIFO.
+     - minor
+     - The invariant counts the updates queued, in a bank pipeline or in the
+       router on the stored side. With nothing in flight the stored syndromes
+       equal those recomputed from memory.
+     - ``dv/tb/plm_tb_syn_check.sv`` in every top-level test, which keeps the
+       store side from the traffic on the store's ports, so an update counts
+       from the cycle it leaves the router. The store's own RAM contents are
+       checked against a reference in ``syn_store`` and in the ``rx_decode``
+       tests
+   * - D5
+     - Row 0 of B(m-6) is crossed by the oldest pair, which the pass of period
+       ``m`` decodes after the deframer has read the count, so an overhead
+       correction made only in that pass comes too late.
+     - minor
+     - Kept as planned. The model counts such reads, and none occurred in
+       421 blocks of each code at the target rates, so the count read stays
+       where it is.
+     - ``rx_long_overhead_t3``, ``rx_long_overhead_t4`` in ``make test-long``

@@ -39,8 +39,8 @@ software is [sw/include/plm_fec_regs.h](sw/include/plm_fec_regs.h).
 | Receive side of a code switch: schedule, announcement, override, mixed pair | built, tested at the top level under random errors, with forged and destroyed header copies and through the frame-count wrap |
 | Receive framer: search at 512 offsets, lock, loss, slip, relock | built, tested at the top level with a channel that drops, inserts and flips bits |
 | Window flush at a slip or loss, delivery of the block in progress at a loss | built, tested at the top level |
-| Syndrome engine, window memory with merged flip queues | built, tested at unit and top level |
-| Eight closed-form component decoders, syndrome store, scheduler, router | built, tested at unit and top level |
+| Syndrome engine, window memory with narrow flip FIFOs per bank | built, tested at unit and top level |
+| Eight closed-form component decoders, syndrome store with update FIFOs, credit-issued scheduler, pipelined router | built, tested at unit and top level; the decode loop holds no shared enable |
 | Deframer with bad-block flag, untrusted count and own-code check | built, tested at the top level, also with lines built to trip each rule |
 | Constant latency in valid line words on a line with any gaps | built, tested at the top level |
 | `TX_INJECT` one-shot bit flip | built, tested end to end through the far-end receiver and its counters |
@@ -101,31 +101,27 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | Skipped decoder groups | none | 0 in random errors at the target rates and in four dense cases with up to 30 crossing updates of one group in one store bank; 2 after five inverted rows (known issue) | `rx_decode_t4`, `rx_decode_dense_skip`, `rx_decode_dense_eight`, `rx_decode_dense_two_banks`, `rx_decode_dense_split`, `rx_decode_inverted_rows` |
 | Client words a frame, saturating client | 421 (t=3), 412 (t=4) | 421, 412 | `tx_t3_saturate`, `tx_t4_saturate` |
 | Steady 200 Gb/s client held off | never | never | `tx_steady_200g` |
-| Setup slack at the slow corner after synthesis, per unit, 450 MHz | no negative slack | +147 ps (`plm_wm_bank`) to +1,260 ps (`plm_syndrome_engine`) over eleven units; `plm_syn_bank` fails by 219.7 ps on its input to output ready path; window memory +225.4 ps, store -429.9 ps on its departing-pair summary with the unbuffered reset left out; no wires; router, decode loop, receive core and top not measured | `make synth`, table in `syn/README.rst` |
-| Planted faults caught | 30, at most two waived | 29 of 30 killed; m011 survives and is waived | `make test` (`mutants`) |
-| `.ci/run` time, clean clone | about 10 minutes on this machine, 45 minutes on two cores | 41 minutes on 8 cores with an empty compiler cache (`mutants` 23 minutes, `elab` 23 minutes, `tb_top` build 11 minutes), 125 passed, 0 failed, 6 known failures; 185 CPU-minutes of builds, tests and checks, so at least 93 minutes on two cores (estimated, not run) | `bash .ci/run`, CPU totals from `dv/run_tests.py` |
+| Setup slack at the slow corner after synthesis, per unit, 450 MHz | no negative slack | +327.7 ps (`plm_tx_framer`) to +1,260 ps (`plm_syndrome_engine`) over fourteen units, among them the rebuilt store (+494.1 ps, 351,899 cells), its bank (+789.6 ps), the router (+626.9 ps), the window memory (+684.7 ps) and its bank (+727.9 ps); no wires; decode loop, receive core and top not measured | `make synth`, table in `syn/README.rst` |
+| Planted faults caught | 30, at most two waived | 27 of 30 killed, m036 proved equivalent by eqy, m011 and m034 survive and are waived; the six rows of the rebuilt decode loop were drawn again on the new RTL | `make test` (`mutants`) |
+| `.ci/run` time, clean clone | about 10 minutes on this machine, 45 minutes on two cores | Parts measured on two cores (`taskset -c 0,1`) with an empty compiler cache on a loaded machine: lint and the 69 unit-level tests took 19 minutes (31 CPU-minutes, 65 passed, 5 known failures), the 29 mutants other than m030 34 minutes (34 CPU-minutes, 28 killed, m011 waived) and `make elab` 6 minutes on its own (7 CPU-minutes). The `tb_top` build (about 20 CPU-minutes), its 58 tests (about 17 CPU-minutes, from four of them) and m030 were not run after the changes, so the whole is estimated at about 120 CPU-minutes, which is about 65 minutes on two cores and 25 minutes on 8 cores | `taskset -c 0,1 python3 dv/run_tests.py` on the unit lists, `taskset -c 0,1 python3 dv/mutants/run.py`, `/usr/bin/time make elab`, CPU totals from `dv/run_tests.py` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Tests listed in `dv/lists/known_failures.txt` fail | Groups with more than 8 half-rows of flips skip decoder groups (`rx_decode_inverted_rows`, `ctrl_rx_count_t4`), and dense groups issued last end a pass after the boundary (`rx_decode_deadline_eight`, `_two_banks`, `_issue`, `_t3`) |
-| Decoder groups are skipped when a group flips more than 8 half-rows | The window memory takes 8 flips a cycle, so a group whose corrections reach more than 8 half-rows freezes the loop for the extra steps. After five inverted rows in T4 this skips 2 groups. Widening to 16 flip lanes needs flip queues of 32 entries, which would add about 131,000 flops and, by the figures of `plm_wm_flip_queue`, about 7.4 million cells to the window memory |
-| A pass can end after the block boundary when its last groups are dense | The issue deadline budgets 8 queued updates a store bank, and neither it nor the final drain counts the hand-over steps of groups still in the decoders. Split dense groups issued last (up to 30 updates of one bank a group) leave a bank with up to 30 queued updates and end the pass after the boundary even when the last issue comes at cycle 380: `rx_decode_deadline_eight`, `_two_banks`, `_issue` and `_t3` fail on `PassEmptyAtBoundary`, `rx_decode_deadline_four` ends one cycle before the store is copied. No group is skipped and the next pass takes the queued updates into its reads, so the unit tests find no other difference, but a late pass is not counted in `RX_CNT_SKIPPED`. The top-level stored-syndrome checker restarts its pass count at the boundary and would merge a late pass into the next |
-| The store queues cost about 43,000 more flops than before | The 32-entry merging pool a bank and the 8-slot router register are sized for 30 crossing updates of one group in one bank |
-| The router, decode loop, receive core and whole top have no synthesis figure | The router passes the memory check, but ABC was still mapping its 936,725 generic gates when the run was stopped after 90 minutes (the second attempt, after the memory check failed the first). Most of them are the crossbar from 32 candidates into the 256 slots of the router register. Merging the candidates of one bank and slot before the crossbar (they share one position) should cut it about threefold. The decode loop, receive core and top contain the router |
-| The decode loop's shared enable is estimated to miss 450 MHz by about 300 ps | Timed once on the store netlist joined with the loop's glue and flop stubs for the router and decoders, outside `make synth`: the bank ready reaches the router at 1,192 ps and the enable needs 1,155 ps back to the bank head registers, 177 ps over the cycle before the router's own logic. Registering the issue into the store (one more cycle of read latency and a new deadline budget) or moving the bank head a cycle after an issue would cut the loop. Neither was made, because both change loop timing and need the decode tests again. `plm_syn_bank` on its own fails by 219.7 ps on `push_i` to `push_ready_o` after one attempt (sorted-ones compare, from -256.0 ps) |
-| The syndrome store's departing-pair summary misses 450 MHz by 429.9 ps | Timed outside `make synth` on the store netlist with the unbuffered reset left out: from `forming_pair_i` through the departing slot's sum, the slot select in each bank and the 15-bit count into `count_q`, 17 levels. Capturing each bank's masked row vector at the boundary and counting in the existing second stage would keep the summary's timing at the boundary plus 3. Not attempted |
+| Tests listed in `dv/lists/known_failures.txt` fail | Dense groups that send many updates to the same entries of one store bank (`rx_decode_dense_skip`, `_eight`, `_two_banks`, `_split`, and the five `rx_decode_deadline_*` cases) now skip groups or end a pass late. Five of them (the four `rx_decode_dense_*` cases and `rx_decode_deadline_four`) passed with the previous merging store queue, so these are regressions. A store bank FIFO of 16 entries applies one update a cycle and never merges two queued updates of one entry, so eight dense groups need over 100 cycles of one bank. Merging a write into a queued entry of the same key would take them, at a cost in store cells that is not yet sized. Random errors at the target rates skip no group |
+| The decode loop, receive core and whole top have no synthesis figure | Their runs had not finished when these figures were taken. The router now synthesizes in 23 minutes (249,987 cells) |
+| Hold slack before placement is slightly negative in two unit runs | `plm_corr_router` has -1.6 ps from a flop to the write data of its input FIFO macros and `plm_wm_bank` -1.1 ps from `arrive_addr_i` to the macro address (a 30 ps minimum input delay). Both need the flow's hold repair at placement, which has not been run |
 | The netlist test does not show that the RAM macros must hold their output between reads | The transmit framer's netlist also passed a short run with macro models that drive X while not reading, and no run reads and writes one macro address at the same edge, so the read-old-word rule is not exercised. Only `plm_bch_dec` and `plm_tx_framer` have a netlist test |
 | The elab checks are shown at full size only for a loop | A loop planted across two deframer modules made `make elab` fail. Planted latch, undriven and multiply driven cases were shown to fail only on a small design, because the full-size runs ran out of memory on the loaded machine |
-| `make elab` takes 21 minutes and 11.7 GB | Measured alone on the final tree (1,317 CPU-seconds). Most of it is the reader and the process passes over the flat design, which grew with the decoder table trees and the wider store queues |
+| `make elab` takes 6 minutes and 8.0 GB | Measured alone on a loaded machine (411 CPU-seconds, against 1,317 and 11.7 GB before the decoders were split off). The top is read with the eight component decoders as black boxes, each decoder width (`TAG_W`) is read and checked on its own, and its port list takes the decoders' place in the whole-design checks. A decoder run also rejects any combinational path from an input to an output, so a loop cannot pass through a decoder, and every decoder input must be connected to a defined value. A planted open `enable_i` and a planted combinational `valid_o` each made the run fail on the decode loop. The memory still needs the shared lock for heavy jobs |
 | The transmit frame count never reaches its wrap in a test | The count starts at 0 after every reset and a switch target is at most 1,023 frames ahead. The receive side is tested through the wrap with generated lines (`rx_wrap_switch`, `rx_wrap_switch_zero`) |
 | Coverage and formal targets are not in CI | They follow now that every feature runs at the top level |
-| `.ci/run` misses both time targets | It needs 185 CPU-minutes, so two cores take at least 93 minutes, and 8 cores took 41. The Verilator models dominate: the generated C++ of `tb_top` is about 230 MB and that of the receive-core unit bench 168 MB, and every mutant rebuilds one testbench. Smaller models need RTL or testbench work, not script changes |
-| Mutant m011 is waived | It removes a check that the syndrome check stage repeats. The equivalence is argued in `dv/mutants/waivers.txt`, not proved with eqy |
+| `.ci/run` misses both time targets | It needs about 120 CPU-minutes (estimated), so two cores take about 65 minutes and 8 cores about 25. The Verilator builds and the mutants dominate. A mutant costs its Verilator run and the generated files that its line changes, and a fault that changes the root class header recompiles every file of the model (m023 and m024 in the router took about 340 s each on one core, m025 took 94 s). Of the decode-loop bench's 112 MB of generated C++, 91 MB are per-instance code of the 32 `plm_syn_bank` copies. Hierarchical verilation would build that bank once, but the decode-loop testbench and `plm_tb_syn_check` read signals inside the banks, which a hierarchical block does not allow, so those reads must move to ports or bound checkers first |
+| Mutants m011 and m034 are waived | m011 removes a check that the syndrome check stage repeats, and m034 turns off a router assertion that reads only decoder outputs. Both equivalences are argued in `dv/mutants/waivers.txt`, not proved with eqy. m036 is proved equivalent by eqy in every mutant run |
 | Corrected-bit counters at the top level are compared with the model only at snapshots in quiet stretches | Increments that land in the cycle of a snapshot or clear cannot be aimed at from the ports |
 | Counter saturation and `CNT_SATURATED` are not reached at the top level | Traffic cannot reach 2^32 in a test; the register file's unit test covers them |
 | Set-versus-clear order of the receive interrupt sources is not tested at the top level | Their set edge is not fixed by the specification, so it cannot be aimed at |
 | The stored-syndrome checker waits for slots with queued flips instead of accounting for them | Pairs whose blocks are not settled are checked at a later boundary; none waited in the runs so far |
-| The Murphi models are cut down | The syndrome store model allows one corrected position per codeword and two banks; the code switch model uses countdowns of 2 and 3 frames and a frame count modulo 8 (`model/README.rst`) |
+| The Murphi models are cut down | The decode pipeline model has two banks, two codewords a pair in groups of one, two window pairs in a five-slot ring and one write a bank a cycle, and leaves out the window memory FIFOs, merging inside a group and the issue deadline. The code switch model uses countdowns of 2 and 3 frames and a frame count modulo 8 (`model/README.rst`) |
 | The decoder's unit test takes more than a minute on first run | Vector generation with galois and the Verilator build dominate |
