@@ -591,11 +591,46 @@ module tb_plm_syn_store;
     end
   endtask
 
+  // Write back one lane as a decoder would, plain only when nothing was taken in, and read it again
+  // The delta clears S1 to S5 and leaves the given S7, so the entry must read back with S1 to S5
+  // zero and S7 equal to value.s7 ^ s7.
+  task automatic write_back_lane(string name, int unsigned slot, int unsigned group,
+                                 int unsigned lane, plm_syn_t value, logic merged,
+                                 logic [PLM_M-1:0] s7);
+    tb_group item;
+    item = new();
+    item.slot = slot;
+    item.group = group;
+    item.lane_valid = '0;
+    item.plain = '0;
+    for (int unsigned index = 0; index < Lanes; index++) begin
+      item.value[index] = '0;
+      item.delta[index] = '0;
+    end
+    item.lane_valid[lane] = 1'b1;
+    item.plain[lane] = !merged;
+    item.delta[lane] = value;
+    item.delta[lane].s7 = s7;
+    item.value[lane] = merged ? item.delta[lane] : value ^ item.delta[lane];
+    present_writeback(item);
+    step();
+    wait_idle(100);
+
+    // Read the entry again
+    present_issue(slot, group, 1'b0);
+    step();
+    step();
+    if (issue_data[lane].s1 != '0 || issue_data[lane].s3 != '0 || issue_data[lane].s5 != '0 ||
+        issue_data[lane].s7 != (value.s7 ^ s7)) begin
+      fail($sformatf("directed %s entry %h after the write-back", name, issue_data[lane]));
+    end
+    step();
+  endtask
+
   // Issue, then write back one lane and read it again
   task automatic directed_writeback(string name, int unsigned slot, int unsigned group,
                                     int unsigned lane, int unsigned delay);
     tb_update_t update;
-    tb_group item;
     plm_syn_t value;
     logic merged;
     int unsigned codeword;
@@ -628,40 +663,14 @@ module tb_plm_syn_store;
     if (merged !== (delay < 2)) fail($sformatf("directed %s merged flag %0d", name, merged));
     step();
 
-    // Write back the corrected lane, plain only when nothing was taken in
-    item = new();
-    item.slot = slot;
-    item.group = group;
-    item.lane_valid = '0;
-    item.plain = '0;
-    for (int unsigned index = 0; index < Lanes; index++) begin
-      item.value[index] = '0;
-      item.delta[index] = '0;
-    end
-    item.lane_valid[lane] = 1'b1;
-    item.plain[lane] = !merged;
-    item.delta[lane] = value;
-    item.delta[lane].s7 = random_syn().s7;
-    item.value[lane] = merged ? item.delta[lane] : value ^ item.delta[lane];
-    present_writeback(item);
-    step();
-    wait_idle(100);
-
-    // Read the entry again, S1 to S5 must be zero
-    present_issue(slot, group, 1'b0);
-    step();
-    step();
-    if (issue_data[lane].s1 != '0 || issue_data[lane].s3 != '0 || issue_data[lane].s5 != '0) begin
-      fail($sformatf("directed %s entry %h after the write-back", name, issue_data[lane]));
-    end
-    step();
+    // Write back the corrected lane and read it again
+    write_back_lane(name, slot, group, lane, value, merged, random_syn().s7);
   endtask
 
   // Read an entry while its arrival waits for the read port, then write it back
   // A read of the same banks one cycle earlier keeps the arrival in the bank's arrival register,
   // so the second read must take it from there and report the lane as merged.
   task automatic directed_arrival(int unsigned group, int unsigned lane);
-    tb_group item;
     plm_syn_t value;
     logic merged;
     int unsigned codeword;
@@ -685,30 +694,8 @@ module tb_plm_syn_store;
     if (merged !== 1'b1) fail("directed arrival read not merged");
     step();
 
-    // Write the lane back as a decoder would, then read it again
-    item = new();
-    item.slot = forming;
-    item.group = group;
-    item.lane_valid = '0;
-    item.plain = '0;
-    for (int unsigned index = 0; index < Lanes; index++) begin
-      item.value[index] = '0;
-      item.delta[index] = '0;
-    end
-    item.lane_valid[lane] = 1'b1;
-    item.plain[lane] = !merged;
-    item.delta[lane] = value;
-    item.value[lane] = merged ? item.delta[lane] : value ^ item.delta[lane];
-    present_writeback(item);
-    step();
-    wait_idle(100);
-    present_issue(forming, group, 1'b0);
-    step();
-    step();
-    if (issue_data[lane] != '0) begin
-      fail($sformatf("directed arrival entry %h after the write-back", issue_data[lane]));
-    end
-    step();
+    // Write the lane back as a decoder would and read it again
+    write_back_lane("arrival held", forming, group, lane, value, merged, value.s7);
   endtask
 
   // Load one bank FIFO at the highest rate the room flag allows while issue reads hold its head
