@@ -93,17 +93,20 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | Line to client latency, continuous line | constant, at most 3,375 cycles | 3,179 cycles for every word of every unmarked block, across switches, slips, relock, `RX_PASSES` changes and bit offsets | `top_rx`, `top_link` and `top_ctrl` lists |
 | Latency on a line with gaps | constant in valid words plus cycles | 3,164 valid words plus 15 cycles for every timed word | `rx_gaps_boundary`, `rx_gaps_count`, `rx_gaps_pass`, `rx_t4_offset` |
 | Relock after a slip | within 4 block periods | at most 897 valid words (1.99 periods) over 12 slips, at random bit positions and at word offsets 0 and 511 | `rx_slip_drop_t3`, `rx_slip_insert_t4`, `rx_slip_word_edge`, `rx_slip_random`, `rx_slip_pending` |
-| Residual errors, t=3 at 2.0e-3, five passes | none over 400 blocks | none over 420 blocks | `make test-long` (`rx_long_t3`) |
-| Residual errors, t=4 at 3.0e-3, five passes | none over 400 blocks | none over 420 blocks | `make test-long` (`rx_long_t4`) |
-| Pass length, t=3 at 2.0e-3 (median / 99% / max) | issue within cycle 406 | 390 / 398 / 404 cycles, last issue at most cycle 378 | `make test-long`, `dv/unit/rx_decode/margin_report.py` |
-| Pass length, t=4 at 3.0e-3 (median / 99% / max) | issue within cycle 406 | 411 / 423 / 426 cycles, last issue at most cycle 393 | `make test-long`, `dv/unit/rx_decode/margin_report.py` |
-| Freeze cycles in one pass, t=3 / t=4 (median / max) | counted against the deadline | 9 / 23 and 30 / 44 | `make test-long` |
-| Skipped decoder groups | none | 0 in random errors at the target rates and in four dense cases with up to 30 crossing updates of one group in one store bank; 2 after five inverted rows (known issue) | `rx_decode_t4`, `rx_decode_dense_skip`, `rx_decode_dense_eight`, `rx_decode_dense_two_banks`, `rx_decode_dense_split`, `rx_decode_inverted_rows` |
+| Residual errors, t=3 at 2.0e-3, five passes | none over 400 blocks | none over 420 blocks, stored syndromes equal to those recomputed from memory at 418 boundaries | `make test-long` (`rx_long_t3`) |
+| Residual errors, t=4 at 3.0e-3, five passes | none over 400 blocks | none over 420 blocks, stored syndromes equal to those recomputed from memory at 418 boundaries | `make test-long` (`rx_long_t4`) |
+| Pass length, t=3 at 2.0e-3, five passes (median / 99% / max) | ends by cycle 425 | 397 / 398 / 399 cycles, last issue at most cycle 379 | `make test-long` (`rx_long_t3`), `dv/unit/rx_decode/margin_report.py` |
+| Pass length, t=4 at 3.0e-3, five passes (median / 99% / max) | ends by cycle 425 | 398 / 400 / 405 cycles, last issue at most cycle 379 | `make test-long` (`rx_long_t4`), `dv/unit/rx_decode/margin_report.py` |
+| Extra router cycles in one pass, t=3 / t=4 (median / 99% / max) | at most 8 | 0 / 1 / 2 and 0 / 3 / 5; router hold cycles at most 0 and 7 | `make test-long` |
+| Store read port busy at the newest pair's macro (mean / worst bank) | below 75 % | 25.4 % / 26.1 % at one group a cycle and about 10 updates a group, measured before the update FIFO was cut from 32 to 16 entries | `syn_store_rate` |
+| Deepest store update FIFO, t=3 / t=4 at the target rates | room for the writes in flight (16 entries, mark 9) | 7 / 7 entries | `rx_decode_t3`, `rx_decode_t4` |
+| Overhead reads that the next pass would have changed, t=3 / t=4 | counted | 0 of 421 / 0 of 421 | `make test-long` (`rx_long_overhead_t3`, `rx_long_overhead_t4`) |
+| Skipped decoder groups and late passes | none | 0 and 0 over 414 passes in each code at the target rates, and in the write-back, crowded-bank and inverted-row cases; the noisy-lane cases skip 15 to 17 groups and start one pass late, as the specification allows; dense groups on one store bank skip groups (known issue) | `rx_long_t3`, `rx_long_t4`, `rx_decode` list |
 | Client words a frame, saturating client | 421 (t=3), 412 (t=4) | 421, 412 | `tx_t3_saturate`, `tx_t4_saturate` |
 | Steady 200 Gb/s client held off | never | never | `tx_steady_200g` |
 | Setup slack at the slow corner after synthesis, per unit, 450 MHz | no negative slack | +327.7 ps (`plm_tx_framer`) to +1,260 ps (`plm_syndrome_engine`) over fourteen units, among them the rebuilt store (+494.1 ps, 351,899 cells), its bank (+789.6 ps), the router (+626.9 ps), the window memory (+684.7 ps) and its bank (+727.9 ps); no wires; decode loop, receive core and top not measured | `make synth`, table in `syn/README.rst` |
 | Planted faults caught | 30, at most two waived | 27 of 30 killed, m036 proved equivalent by eqy, m011 and m034 survive and are waived; the six rows of the rebuilt decode loop were drawn again on the new RTL | `make test` (`mutants`) |
-| `.ci/run` time, clean clone | about 10 minutes on this machine, 45 minutes on two cores | Parts measured on two cores (`taskset -c 0,1`) with an empty compiler cache on a loaded machine: lint and the 69 unit-level tests took 19 minutes (31 CPU-minutes, 65 passed, 5 known failures), the 29 mutants other than m030 34 minutes (34 CPU-minutes, 28 killed, m011 waived) and `make elab` 6 minutes on its own (7 CPU-minutes). The `tb_top` build (about 20 CPU-minutes), its 58 tests (about 17 CPU-minutes, from four of them) and m030 were not run after the changes, so the whole is estimated at about 120 CPU-minutes, which is about 65 minutes on two cores and 25 minutes on 8 cores | `taskset -c 0,1 python3 dv/run_tests.py` on the unit lists, `taskset -c 0,1 python3 dv/mutants/run.py`, `/usr/bin/time make elab`, CPU totals from `dv/run_tests.py` |
+| `.ci/run` time, clean clone | about 10 minutes on this machine, 45 minutes on two cores | 21 minutes on 8 cores with an empty HOME and compiler cache on a machine loaded by a synthesis run, 152 passed, 0 failed, 9 known failures; 84 CPU-minutes of builds, tests and checks (`elab` 6 minutes, `mutants` 6 minutes), so at least 42 minutes on two cores (estimated, not run under `taskset -c 0,1`) | `bash .ci/run`, CPU totals from `dv/run_tests.py` |
 
 ## Known issues
 
@@ -117,7 +120,7 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | `make elab` takes 6 minutes and 8.0 GB | Measured alone on a loaded machine (411 CPU-seconds, against 1,317 and 11.7 GB before the decoders were split off). The top is read with the eight component decoders as black boxes, each decoder width (`TAG_W`) is read and checked on its own, and its port list takes the decoders' place in the whole-design checks. A decoder run also rejects any combinational path from an input to an output, so a loop cannot pass through a decoder, and every decoder input must be connected to a defined value. A planted open `enable_i` and a planted combinational `valid_o` each made the run fail on the decode loop. The memory still needs the shared lock for heavy jobs |
 | The transmit frame count never reaches its wrap in a test | The count starts at 0 after every reset and a switch target is at most 1,023 frames ahead. The receive side is tested through the wrap with generated lines (`rx_wrap_switch`, `rx_wrap_switch_zero`) |
 | Coverage and formal targets are not in CI | They follow now that every feature runs at the top level |
-| `.ci/run` misses both time targets | It needs about 120 CPU-minutes (estimated), so two cores take about 65 minutes and 8 cores about 25. The Verilator builds and the mutants dominate. A mutant costs its Verilator run and the generated files that its line changes, and a fault that changes the root class header recompiles every file of the model (m023 and m024 in the router took about 340 s each on one core, m025 took 94 s). Of the decode-loop bench's 112 MB of generated C++, 91 MB are per-instance code of the 32 `plm_syn_bank` copies. Hierarchical verilation would build that bank once, but the decode-loop testbench and `plm_tb_syn_check` read signals inside the banks, which a hierarchical block does not allow, so those reads must move to ports or bound checkers first |
+| `.ci/run` is not shown within either time target | It needs 84 CPU-minutes, so two cores take at least 42 minutes if every core stays busy, which the builds at the start do not allow, and 8 cores took 21 minutes on a loaded machine. It was not timed under `taskset -c 0,1`. The Verilator builds dominate. Of the decode-loop bench's generated C++, most is per-instance code of the 32 `plm_syn_bank` copies. Hierarchical verilation would build that bank once, but the decode-loop testbench reads signals inside the banks, which a hierarchical block does not allow, so those reads must move to ports or bound checkers first |
 | Mutants m011 and m034 are waived | m011 removes a check that the syndrome check stage repeats, and m034 turns off a router assertion that reads only decoder outputs. Both equivalences are argued in `dv/mutants/waivers.txt`, not proved with eqy. m036 is proved equivalent by eqy in every mutant run |
 | Corrected-bit counters at the top level are compared with the model only at snapshots in quiet stretches | Increments that land in the cycle of a snapshot or clear cannot be aimed at from the ports |
 | Counter saturation and `CNT_SATURATED` are not reached at the top level | Traffic cannot reach 2^32 in a test; the register file's unit test covers them |
