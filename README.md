@@ -57,7 +57,7 @@ calls the test command below.
 |---|---|
 | `make ci` | The test command: lint, elab and every test, ending with `N passed, N failed` |
 | `make lint` | Verilator `-Wall` and slang on the shipped build, waivers with reasons in `rtl/lint/verilator.vlt` |
-| `make elab` | Yosys reads the whole design flat and rejects latches, combinational loops, used nets without a driver and multiply driven nets; `syn/check_undriven.py` finds variables that no process drives |
+| `make elab` | Yosys reads the design flat with the component decoders as black boxes, checks each decoder width on its own, and rejects latches, combinational loops, used nets without a driver and multiply driven nets; `syn/check_undriven.py` finds variables that no process drives |
 | `make test` | Unit and top-level tests, the mutant runs included |
 | `make test-long` | 420-block residual-error runs in both codes with the stored-syndrome check, outside CI |
 | `make synth` | OpenROAD flow synthesis and timing of each unit at full size, outside CI (`UNIT=<name>` for one) |
