@@ -687,6 +687,13 @@ module plm_rx_decode_tb;
     end
     if (inflight.size() != 0) report_error($sformatf("%0d groups never retired", inflight.size()));
     if (slots_compared == 0) report_error("no store slot compared");
+    if (issue_to_retire_least != PLM_STORE_READ_LATENCY + PLM_DEC_LATENCY + dut.ROUTER_LATENCY) begin
+      report_error($sformatf(
+                   "fewest cycles from issue to retire %0d, the deadline assumes %0d",
+                   issue_to_retire_least,
+                   PLM_STORE_READ_LATENCY + PLM_DEC_LATENCY + dut.ROUTER_LATENCY
+                   ));
+    end
 
     $fwrite(trace, "C read_merged %0d\n", read_merged_lanes);
     $fwrite(trace, "C writeback_rmw %0d\n", writeback_rmw_lanes);
