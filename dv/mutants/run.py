@@ -82,21 +82,27 @@ def read_table():
     return rows
 
 
-def read_waivers(known_ids):
-    # Allow at most a couple of survivors, each with its reason
-    if not WAIVERS.exists():
-        return {}
-    waivers = {}
-    for number, line in enumerate(WAIVERS.read_text().splitlines(), 1):
+def read_id_lines(path, known_ids):
+    # Yield the line number, mutant id and text of each line of a list keyed by mutant
+    if not path.exists():
+        return
+    for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
-        ident, _, reason = line.partition(" ")
-        if not reason.strip():
-            raise TableError(f"waivers.txt line {number}: {ident} has no reason")
+        ident, _, rest = line.partition(" ")
         if ident not in known_ids:
-            raise TableError(f"waivers.txt line {number}: {ident} is not in the table")
-        waivers[ident] = reason.strip()
+            raise TableError(f"{path.name} line {number}: {ident} is not in the table")
+        yield number, ident, rest.strip()
+
+
+def read_waivers(known_ids):
+    # Allow at most a couple of survivors, each with its reason
+    waivers = {}
+    for number, ident, reason in read_id_lines(WAIVERS, known_ids):
+        if not reason:
+            raise TableError(f"waivers.txt line {number}: {ident} has no reason")
+        waivers[ident] = reason
     if len(waivers) > MAX_WAIVERS:
         raise TableError(f"waivers.txt lists {len(waivers)} mutants, "
                          f"at most {MAX_WAIVERS} are allowed")
@@ -105,19 +111,12 @@ def read_waivers(known_ids):
 
 def read_equivalent(known_ids):
     # Map each mutant proved equivalent to the module the proof compares
-    if not EQUIVALENT.exists():
-        return {}
     modules = {}
-    for number, line in enumerate(EQUIVALENT.read_text().splitlines(), 1):
-        line = line.strip()
-        if not line or line.startswith("#"):
-            continue
-        fields = line.split(None, 2)
-        if len(fields) < 3:
+    for number, ident, rest in read_id_lines(EQUIVALENT, known_ids):
+        fields = rest.split(None, 1)
+        if len(fields) < 2:
             raise TableError(f"equivalent.txt line {number}: needs an id, a module and a reason")
-        if fields[0] not in known_ids:
-            raise TableError(f"equivalent.txt line {number}: {fields[0]} is not in the table")
-        modules[fields[0]] = fields[1]
+        modules[ident] = fields[0]
     return modules
 
 
