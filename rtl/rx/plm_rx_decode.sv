@@ -102,7 +102,7 @@ module plm_rx_decode
       .writeback_i        (writeback),
       .upd_i              (upd),
       .upd_room_o         (upd_room),
-      .loop_empty_i       (summary_clear),
+      .summary_clear_i    (summary_clear),
       .summary_taken_o    (summary_taken),
       .summary_valid_o    (summary_valid_o),
       .departing_nonzero_o(departing_nonzero_o),

@@ -22,7 +22,7 @@ module plm_syn_store
     input  plm_writeback_t                       writeback_i,
     input  plm_bank_op_t                         upd_i              [ PLM_STORE_BANKS][PLM_ROUTE_K],
     output logic           [PLM_STORE_BANKS-1:0] upd_room_o,
-    input  logic                                 loop_empty_i,
+    input  logic                                 summary_clear_i,
     output logic                                 summary_taken_o,
     output logic                                 summary_valid_o,
     output logic                                 departing_nonzero_o,
@@ -217,7 +217,7 @@ module plm_syn_store
   assign issue_data_o   = issue_data_q;
   assign issue_merged_o = issue_merged_q;
 
-  // Wait for an empty loop and idle summarised slots in every bank
+  // Wait for the scheduler's clear and idle summarised slots in every bank
   // The bank flags are registered, and the AND over the banks is registered again before the
   // capture, so no bank reaches another bank's state in one cycle.
   logic [PLM_PAIR_SLOTS-1:0] slot_idle;
@@ -231,7 +231,7 @@ module plm_syn_store
     for (int unsigned bank = 0; bank < Banks; bank++) slot_idle &= bank_slot_idle[bank];
   end
 
-  assign summary_start = summary_pending_q && !boundary_i && loop_empty_i &&
+  assign summary_start = summary_pending_q && !boundary_i && summary_clear_i &&
       slot_idle[departing_slot_q] && slot_idle[draining_slot_q];
 
   // summary_taken_o rises with the capture and is high out of reset, when no pass waits

@@ -92,7 +92,7 @@ module tb_plm_syn_store;
       .writeback_i        (writeback),
       .upd_i              (upd),
       .upd_room_o         (upd_room),
-      .loop_empty_i       (loop_empty),
+      .summary_clear_i    (loop_empty),
       .summary_taken_o    (summary_taken),
       .summary_valid_o    (summary_valid),
       .departing_nonzero_o(departing_nonzero),
