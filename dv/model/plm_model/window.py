@@ -120,14 +120,7 @@ class WindowDecoder:
             vote_before = overhead_vote(reader)
             count_before = trusted_count(reader, frame.SLOTS[departing.code])
 
-        # One pass over the newest pairs, oldest first
-        passes = self.passes_in(period)
-        for newest in range(period - passes, period):
-            older = self.blocks.get(newest - 1)
-            newer = self.blocks.get(newest)
-            if older is None or newer is None or older.marked or newer.marked:
-                continue
-            self.decode_pair(older, newer)
+        self.run_pass(period)
 
         # Count the reads that this pass would have answered differently
         if reader is not None:
@@ -148,9 +141,39 @@ class WindowDecoder:
             self.blocks[index].marked = True
         return flushed
 
-    def decode_pair(self, older, newer):
-        # All codewords of a pair are disjoint, so one batch is exact
+    def pass_pairs(self, period):
+        """(older, newer) of every pair that the pass of a period decodes, oldest first."""
+        pairs = []
+        for newest in range(period - self.passes_in(period), period):
+            older = self.blocks.get(newest - 1)
+            newer = self.blocks.get(newest)
+            if older is None or newer is None or older.marked or newer.marked:
+                continue
+            pairs.append((older, newer))
+        return pairs
+
+    def run_pass(self, period, codewords=None):
+        """One pass over the newest pairs, oldest first.
+
+        With codewords, only that many are decoded, counted in issue order, as in a pass that
+        the issue deadline cut short.
+        """
+        left = codewords
+        for older, newer in self.pass_pairs(period):
+            if left is None or left >= frame.N:
+                self.decode_pair(older, newer)
+            elif left > 0:
+                self.decode_pair(older, newer, left)
+            else:
+                break
+            if left is not None:
+                left = max(0, left - frame.N)
+
+    def decode_pair(self, older, newer, codewords=None):
+        # All codewords of a pair are disjoint, so one batch is exact, also over the first ones only
         syn = pair_syndromes(older, newer)
+        if codewords is not None:
+            syn = syn[:codewords]
         status, positions = gf.decode(syn, newer.code)
         rows, slots = np.nonzero(positions >= 0)
         places = positions[rows, slots]

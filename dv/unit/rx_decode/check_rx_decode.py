@@ -11,10 +11,13 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
 from plm_model import frame, gf  # noqa: E402
+from plm_model.window import RxBlock, WindowDecoder, pair_syndromes  # noqa: E402
 
 N = frame.N
 M = gf.M
 HALF = N // 2
+GROUP = 8
+GROUPS = N // GROUP
 FLIP_BYTE = 8
 BLOCK_SLOTS = 8
 PAIR_SLOTS = 8
@@ -78,6 +81,45 @@ class Trace:
                 raise ValueError(f"line {number} not understood: {line}")
 
 
+class CellRecorder(WindowDecoder):
+    """Window decoder that keeps the cells each codeword flips, in issue order."""
+
+    def __init__(self, passes):
+        super().__init__(passes)
+        self.codeword_cells = []
+
+    def decode_pair(self, older, newer, codewords=None):
+        _, positions = gf.decode(pair_syndromes(older, newer)[:codewords], newer.code)
+        for codeword, places in enumerate(positions):
+            cells = set()
+            for place in (int(value) for value in places if value >= 0):
+                if place < N:
+                    cells.add((older.index, place, codeword))
+                else:
+                    cells.add((newer.index, codeword, place - N))
+            self.codeword_cells.append(cells)
+        return super().decode_pair(older, newer, codewords)
+
+
+def fitting_prefixes(codeword_cells, made):
+    """Group counts whose prefix of the pass flips exactly the given cells."""
+    fits = [0] if not made else []
+    net = set()
+    for index, cells in enumerate(codeword_cells):
+        net ^= cells
+        if (index + 1) % GROUP == 0 and net == made:
+            fits.append((index + 1) // GROUP)
+    return fits
+
+
+def describe(fits):
+    if not fits:
+        return "no prefix"
+    if len(fits) == 1:
+        return f"a prefix of {fits[0]} groups"
+    return f"prefixes of {fits[0]} to {fits[-1]} groups ({len(fits)} lengths)"
+
+
 def block_of_slot(period, slot):
     for index in range(period - BLOCK_SLOTS + 1, period + 1):
         if index % BLOCK_SLOTS == slot:
@@ -108,6 +150,7 @@ def main():
     expected = np.load(folder / "expected.npz")
     meta = json.loads((folder / "meta.json").read_text())
     codes = [int(code) for code in expected["codes"]]
+    passes = [int(value) for value in expected["passes"]]
     marked = {int(index) for index in expected["marked"]}
     count = len(codes)
     print(f"checking {count} periods from {folder}", flush=True)
@@ -125,8 +168,29 @@ def main():
         syn = gf.syndromes(frame.codewords(data[newer - 1], data[newer]))
         return int((~gf.syndrome_zero(syn, codes[newer])).sum())
 
-    skipped_before = 0
+    def window_decoder(period, recorder=False):
+        decoder = (CellRecorder if recorder else WindowDecoder)(passes[period])
+        for index in range(period - passes[period] - 1, period):
+            if index in data:
+                decoder.blocks[index] = RxBlock(index, data[index].copy(), codes[max(index, 0)], index in marked)
+        return decoder
+
+    def model_pass(period, codewords):
+        decoder = window_decoder(period)
+        decoder.run_pass(period, codewords)
+        flips = set()
+        for index, block in decoder.blocks.items():
+            for row, column in zip(*np.nonzero(block.bits ^ data[index])):
+                flips.add((index, int(row), int(column)))
+        return flips
+
+    # The data equals the generator's until a pass flips other bits, after a skip or a fault
+    on_model_path = True
     compared = 0
+    cross_checked = 0
+    prefix_fits = 0
+    prefix_misfits = []
+    skips_past_marked = 0
     stores_compared = 0
     flips_total = 0
     repeated = 0
@@ -136,7 +200,8 @@ def main():
             fail(f"period {period}: no pass statistics")
             continue
         print(f"period {period}: {len(trace.flips.get(period, []))} flip entries, "
-              f"pass ends at cycle {trace.stats[period]['end']}", flush=True)
+              f"pass ends at cycle {trace.stats[period]['end']}, {trace.stats[period]['skipped']} groups skipped",
+              flush=True)
 
         # Summaries of the departing and draining pairs before this period's pass
         reports = trace.summaries.get(period, [])
@@ -151,7 +216,7 @@ def main():
                 if (nonzero, failed) != want:
                     fail(f"period {period}: departing pair {departing} (nonzero, failed) {(nonzero, failed)}, "
                          f"expected {want}")
-                if skipped_before == 0 and not pair_marked(departing):
+                if on_model_path and not pair_marked(departing):
                     model_failed = int(expected["failed"][period])
                     if model_failed != want[1]:
                         fail(f"period {period}: model counts {model_failed} failed codewords, data gives {want[1]}")
@@ -164,7 +229,7 @@ def main():
             if delay > SUMMARY_LIMIT:
                 fail(f"period {period}: summary {delay} cycles after the boundary, limit {SUMMARY_LIMIT}")
 
-        # Net flips of the pass against the model, until a pass skips groups
+        # Net flips of the pass
         # A miscorrection can be undone later in the same pass, so a bit may flip twice.
         counts = defaultdict(int)
         for slot, halfrow, byte, mask in trace.flips.get(period, []):
@@ -176,21 +241,52 @@ def main():
         made = {cell for cell, times in counts.items() if times % 2}
         repeated += sum(1 for times in counts.values() if times > 1)
         flips_total += sum(counts.values())
-        skipped_before += trace.stats[period]["skipped"]
-        if skipped_before == 0:
-            compared += 1
-            missing = sorted(model_flips[period] - made)
-            extra = sorted(made - model_flips[period])
-            if missing or extra:
-                fail(f"period {period}: {len(missing)} model flips missing {missing[:MAX_REPORTED]}, "
-                     f"{len(extra)} extra {extra[:MAX_REPORTED]}")
-        # Apply the flips, a flip outside the block is itself a failure
-        outside = sorted(cell for cell in made if cell[1] >= N or cell[2] >= N)
+        outside = sorted(cell for cell in made if cell[0] not in data or cell[1] >= N or cell[2] >= N)
         if outside:
-            fail(f"period {period}: {len(outside)} flips outside the block {outside[:MAX_REPORTED]}")
+            fail(f"period {period}: {len(outside)} flips outside the window {outside[:MAX_REPORTED]}")
+            made -= set(outside)
+
+        # Model pass over the issued prefix of the groups, from the data as the unit left it
+        skipped = trace.stats[period]["skipped"]
+        groups = GROUPS * len(window_decoder(period).pass_pairs(period))
+        if skipped > groups:
+            fail(f"period {period}: {skipped} groups skipped, the pass holds {groups}")
+        issued = max(0, groups - skipped)
+        own = model_pass(period, GROUP * issued)
+        compared += 1
+        missing = sorted(own - made)
+        extra = sorted(made - own)
+        if missing or extra:
+            fail(f"period {period}: {len(missing)} model flips missing {missing[:MAX_REPORTED]}, "
+                 f"{len(extra)} extra {extra[:MAX_REPORTED]}, {issued} of {groups} groups issued")
+
+        # Confirm that the flips of a cut pass fit the prefix that the skip count gives
+        if skipped or missing or extra:
+            recorder = window_decoder(period, recorder=True)
+            recorder.run_pass(period)
+            fits = fitting_prefixes(recorder.codeword_cells, made)
+            if issued in fits:
+                prefix_fits += 1
+            else:
+                prefix_misfits.append(period)
+            passed_over = sum(1 for newer in range(period - passes[period], period)
+                              if newer >= 0 and pair_marked(newer))
+            if skipped and passed_over:
+                skips_past_marked += 1
+            print(f"period {period}: {skipped} of {groups} groups skipped, {passed_over} marked pairs passed over, "
+                  f"the flips fit {describe(fits)}", flush=True)
+
+        # Cross-check the own pass with the generator's while the data is still the same
+        if on_model_path and not skipped:
+            cross_checked += 1
+            if own != model_flips[period]:
+                fail(f"period {period}: the checker's pass gives {len(own)} flips, the generator's "
+                     f"{len(model_flips[period])}")
+        on_model_path = on_model_path and made == model_flips[period]
+
+        # Apply the flips
         for block, row, column in made:
-            if row < N and column < N:
-                data[block][row, column] ^= 1
+            data[block][row, column] ^= 1
 
         # Stored syndromes against the data plus the flips so far
         # A pass still in flight at the last edge of its period has not written all of its
@@ -229,6 +325,11 @@ def main():
     delays = [entry["summary"] for entry in stats]
     print(f"flips checked: {flips_total} bits over {count} passes, {compared} compared with the model, "
           f"{repeated} bits flipped more than once in a pass")
+    print(f"own pass cross-checked with the generator's in {cross_checked} passes, data "
+          f"{'still equal to' if on_model_path else 'apart from'} the generator's at the end")
+    print(f"passes with skipped groups or wrong flips: {prefix_fits} fit the issued prefix, "
+          f"{len(prefix_misfits)} do not {prefix_misfits[:MAX_REPORTED]}, "
+          f"{skips_past_marked} skip groups after passing over a marked pair")
     print(f"store compared at {stores_compared} boundaries, {late_dumps} left out for a pass in flight")
     print(f"latest pass end: cycle {max(ends)} of {PERIOD}, latest issue: cycle {max(issues)}")
     print(f"router hold cycles: at most {max(entry['hold'] for entry in stats)} in a pass, "
@@ -245,6 +346,8 @@ def main():
             fail(f"{skipped} groups skipped where none may be")
         if late or late_dumps:
             fail(f"{late} late passes and {late_dumps} passes in flight at the boundary where none may be")
+    if meta.get("require_skip_past_marked") and not skips_past_marked:
+        fail("no pass skips groups after passing over a marked pair")
     for name in meta["coverage"]:
         if name not in trace.coverage:
             fail(f"coverage point {name} is not reported by the testbench")

@@ -347,6 +347,8 @@ def main():
     parser.add_argument("--marked", default="", help="comma-separated block indices")
     parser.add_argument("--directed", action="store_true")
     parser.add_argument("--require-no-skip", action="store_true")
+    parser.add_argument("--require-skip-past-marked", action="store_true",
+                        help="a pass must skip groups after passing over a marked pair")
     parser.add_argument("--dense-groups", type=int, default=0,
                         help="groups of the dense block with t errors a row in one store bank")
     parser.add_argument("--dense-last", type=int, default=0,
@@ -497,6 +499,7 @@ def main():
     )
     meta = {
         "require_no_skip": bool(options.require_no_skip),
+        "require_skip_past_marked": bool(options.require_skip_past_marked),
         "coverage": (DIRECTED_COVERAGE if options.directed and options.passes == "5" else [])
         + [name for name in options.require_coverage.split(",") if name],
     }
