@@ -473,7 +473,10 @@ pair ``j+1`` is decoded only after every inversion made in pair ``j`` of the
 same pass is reflected in its syndromes. Decoding with these rules is a
 function of the received blocks and ``RX_PASSES`` alone, and the model in
 ``dv/model`` computes it. The RTL output must equal the model's bit for bit
-while no group is skipped (``RX_CNT_SKIPPED`` stays zero).
+while no group is skipped (``RX_CNT_SKIPPED`` stays zero). A pass that skips
+groups issues the first groups of its pairs in issue order, as many as its
+unmarked pairs hold less those counted as skipped, and from then on the RTL
+output must equal the model run over exactly those groups.
 
 Pass timing
 ~~~~~~~~~~~
@@ -492,7 +495,12 @@ The pass of period ``m`` starts at the receive block boundary, which is one
 cycle after the deframer has read the count of B(m-7) at aligned word 1 of
 B(m), so no flip of that pass can change the count before it is read. Its first
 read waits until every group of the previous pass has left the router and the
-departing and draining pairs have been summarized (see `Delivery`_). A pass
+departing and draining pairs have been summarized (see `Delivery`_). The
+summaries are taken once no group in flight belongs to the draining pair, the
+departing pair or the pair after them, and neither summarized pair has a
+crossing update still queued. Only those three pairs change the two summarized
+pairs, so groups of a late pass that decode newer pairs do not delay the
+summaries. A pass
 whose first read waits for groups of the previous pass is a late pass and is
 counted in ``RX_CNT_LATE_PASSES``. Issue stops when the cycles left before a
 boundary that comes 449 cycles after this one no longer cover the drain of the
@@ -500,6 +508,47 @@ groups already in flight. Groups not issued by then are skipped and counted in
 ``RX_CNT_SKIPPED``. The rules were checked in a reduced model (``make model``)
 before the RTL was written. ``model/README.rst`` states what that model covers
 and what it leaves out.
+
+The bank FIFOs and the router's write ports were sized by simulation at the
+target rates (T3 at 2.0e-3 and T4 at 3.0e-3, five passes) so that extra router
+cycles add at most 8 cycles to a pass. The figures below are the deepest
+entries reached in ``rx_decode_t3`` and ``rx_decode_t4`` and the extra cycles
+of ``make test-long``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Basis
+   * - ``PLM_ROUTER_FIFO_DEPTH``
+     - 24 groups
+     - A credit comes back 15 cycles after its issue when the router keeps up,
+       so 24 credits keep issue at one group a cycle through 9 cycles of
+       router holds or extra cycles. At most 4 entries were in use at the
+       target rates
+   * - ``PLM_STORE_K``
+     - 3 writes a store bank a cycle
+     - Extra router cycles a pass at most 2 (T3) and 5 (T4)
+   * - ``PLM_ROUTE_K``
+     - 4 writes a window bank a cycle
+     - Same runs as above
+   * - ``PLM_UPD_FIFO_DEPTH``, ``PLM_STORE_ROOM_MARK``
+     - 16 entries, room while at least 9 are free
+     - The mark covers 3 cycles of 3 writes after the room flag was sampled.
+       At most 5 (T3) and 7 (T4) entries were in use
+   * - ``PLM_FLIP_FIFO_DEPTH``, ``PLM_ROOM_MARK``
+     - 32 entries, room while at least 16 are free
+     - The mark covers 4 cycles of 4 writes. At most 4 (T3) and 5 (T4) entries
+       were in use
+
+Dense corrections far above the target rates exceed these sizes. A group
+whose eight codewords each correct t bits that all cross into one store bank
+sends 15 updates to that bank (30 when half of the bits lie in the column
+part), which takes 5 (10) router cycles at 3 writes a cycle, and the bank
+applies one update a cycle. Several such groups in one pair hold the router
+until the issue deadline skips groups, which are counted in
+``RX_CNT_SKIPPED``.
 
 Delivery
 ~~~~~~~~
