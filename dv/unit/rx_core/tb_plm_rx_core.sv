@@ -520,6 +520,91 @@ module tb_plm_rx_core;
     end
   end
 
+`ifdef PLM_TB_LOOP_PROBES
+  // Follow the bank FIFOs and the store read ports of the newest pair
+  // The probes read inside the banks, so only the long runs, which build the core flat, define them.
+  localparam int unsigned ProbeBanks = 32;
+  localparam int unsigned ProbeMacros = 2;
+
+  logic [ProbeBanks-1:0][7:0] probe_store_fill;
+  logic [ProbeBanks-1:0][7:0] probe_flip_fill;
+  logic [ProbeBanks-1:0][ProbeMacros-1:0] probe_read;
+
+  for (genvar bank = 0; bank < ProbeBanks; bank++) begin : g_probe
+    assign probe_store_fill[bank] = 8'(u_dut.u_rx_core.u_decode.u_store.g_bank[bank].u_bank.fill_q);
+    assign probe_flip_fill[bank] =
+        8'(u_dut.u_rx_core.u_window_mem.gen_bank[bank].u_bank.u_queue.count_q);
+    assign probe_read[bank] = u_dut.u_rx_core.u_decode.u_store.g_bank[bank].u_bank.read_en;
+  end
+
+  int unsigned deepest_store_fill = 0;
+  int unsigned deepest_flip_fill = 0;
+  longint newest_cycles = 0;
+  longint newest_reads[ProbeBanks][ProbeMacros];
+  longint pending_cycles = 0;
+  longint pending_reads[ProbeBanks][ProbeMacros];
+  logic [2:0] probe_forming = '0;
+  bit newest_started = 1'b0;
+
+  // Count the read cycles of each macro while the newest pair issues
+  // The window of a pass runs from the newest pair's first issue to its last one, so the
+  // cycles after its last issue are dropped at the next boundary.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit newest_issue;
+      for (int unsigned bank = 0; bank < ProbeBanks; bank++) begin
+        if (probe_store_fill[bank] > deepest_store_fill) deepest_store_fill = probe_store_fill[bank];
+        if (probe_flip_fill[bank] > deepest_flip_fill) deepest_flip_fill = probe_flip_fill[bank];
+      end
+      if (u_dut.u_rx_core.u_decode.boundary_i) begin
+        probe_forming = 3'(u_dut.u_rx_core.u_decode.forming_pair_i);
+        newest_started = 1'b0;
+        pending_cycles = 0;
+        foreach (pending_reads[bank, macro]) pending_reads[bank][macro] = 0;
+      end
+      newest_issue = u_dut.u_rx_core.u_decode.issue &&
+          3'(u_dut.u_rx_core.u_decode.issue_slot) == probe_forming - 3'd1;
+      if (newest_issue) newest_started = 1'b1;
+      if (newest_started) begin
+        pending_cycles++;
+        foreach (pending_reads[bank, macro]) begin
+          pending_reads[bank][macro] += longint'(probe_read[bank][macro]);
+        end
+      end
+      if (newest_issue) begin
+        newest_cycles += pending_cycles;
+        pending_cycles = 0;
+        foreach (pending_reads[bank, macro]) begin
+          newest_reads[bank][macro] += pending_reads[bank][macro];
+          pending_reads[bank][macro] = 0;
+        end
+      end
+    end
+  end
+
+  // Report the deepest FIFOs and the read-port load
+  function automatic void report_loop_probes();
+    real busiest;
+    real total;
+    busiest = 0.0;
+    total = 0.0;
+    for (int unsigned bank = 0; bank < ProbeBanks; bank++) begin
+      for (int unsigned macro = 0; macro < ProbeMacros; macro++) begin
+        real load;
+        load = newest_cycles == 0 ? 0.0 : 100.0 * real'(newest_reads[bank][macro]) / real'(newest_cycles);
+        total += load;
+        if (load > busiest) busiest = load;
+      end
+    end
+    $display("loop probes: deepest store bank FIFO %0d of %0d, flip FIFO %0d of %0d",
+             deepest_store_fill, plm_rx_decode_pkg::PLM_UPD_FIFO_DEPTH, deepest_flip_fill,
+             plm_rx_decode_pkg::PLM_FLIP_FIFO_DEPTH);
+    $display("loop probes: store read ports busy while the newest pair issues, mean %.1f %%, busiest macro %.1f %%, over %0d cycles",
+             total / real'(ProbeBanks * ProbeMacros), busiest, newest_cycles);
+    if (newest_cycles == 0) fail("loop probes saw no issue of the newest pair");
+  endfunction
+`endif
+
   // Receive soft reset in mid-traffic
   task automatic receive_reset();
     logic [31:0] data;
@@ -658,6 +743,9 @@ module tb_plm_rx_core;
     $display(
         "decode: longest pass %0d cycles, most router hold and extra cycles in a pass %0d and %0d, %0d skipped groups, %0d late passes",
         longest_pass, most_hold, most_extra, skipped_groups, late_passes);
+`ifdef PLM_TB_LOOP_PROBES
+    report_loop_probes();
+`endif
     $display(
         "channel: %0d errors to one, %0d to zero; RX_CNT_CORR_ONES %0d, RX_CNT_CORR_ZEROS %0d, RX_CNT_FAILED_CW %0d",
         errors_to_one, errors_to_zero, corr_ones, corr_zeros, data);
