@@ -512,8 +512,9 @@ and what it leaves out.
 The bank FIFOs and the router's write ports were sized by simulation at the
 target rates (T3 at 2.0e-3 and T4 at 3.0e-3, five passes) so that extra router
 cycles add at most 8 cycles to a pass. The figures below are the deepest
-entries reached in ``rx_decode_t3`` and ``rx_decode_t4`` and the extra cycles
-of ``make test-long``.
+entries and the extra cycles reached over 420 blocks of each code in
+``make test-long``, and for the router FIFO in ``rx_decode_t3`` and
+``rx_decode_t4``.
 
 .. list-table::
    :header-rows: 1
@@ -525,8 +526,8 @@ of ``make test-long``.
      - 24 groups
      - A credit comes back 15 cycles after its issue when the router keeps up,
        so 24 credits keep issue at one group a cycle through 9 cycles of
-       router holds or extra cycles. At most 4 entries were in use at the
-       target rates
+       router holds or extra cycles. At most 2 (T3) and 4 (T4) entries were in
+       use
    * - ``PLM_STORE_K``
      - 3 writes a store bank a cycle
      - Extra router cycles a pass at most 2 (T3) and 5 (T4)
@@ -536,11 +537,11 @@ of ``make test-long``.
    * - ``PLM_UPD_FIFO_DEPTH``, ``PLM_STORE_ROOM_MARK``
      - 16 entries, room while at least 9 are free
      - The mark covers 3 cycles of 3 writes after the room flag was sampled.
-       At most 5 (T3) and 7 (T4) entries were in use
+       At most 6 (T3) and 9 (T4) entries were in use
    * - ``PLM_FLIP_FIFO_DEPTH``, ``PLM_ROOM_MARK``
      - 32 entries, room while at least 16 are free
-     - The mark covers 4 cycles of 4 writes. At most 4 (T3) and 5 (T4) entries
-       were in use
+     - The mark covers 4 cycles of 4 writes. At most 10 (T3) and 18 (T4)
+       entries were in use
 
 Dense corrections far above the target rates exceed these sizes. A group
 whose eight codewords each correct t bits that all cross into one store bank
