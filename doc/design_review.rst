@@ -405,3 +405,17 @@ now holds only the router.
        421 blocks of each code at the target rates, so the count read stays
        where it is.
      - ``rx_long_overhead_t3``, ``rx_long_overhead_t4`` in ``make test-long``
+   * - D6
+     - Dense corrections far above the target rates, eight groups whose every
+       codeword corrects t bits crossing into one store bank, send 15 to 30
+       updates a group to that bank. A plain bank FIFO applies one a cycle, so
+       the router holds and the deadline skips groups. The previous merging
+       store took these cases without a skip.
+     - minor
+     - Not fixed. A FIFO that merges a write into a queued entry of its key was
+       run and skipped nearly as many groups, because the room mark leaves 7
+       entries for 15 to 30 keys. The store that would absorb them is above
+       its cell budget. Skips are counted, and every pass still equals the
+       model run over the groups it issued. Listed as a known issue.
+     - ``rx_decode_dense_*`` and ``rx_decode_deadline_*`` (known failures),
+       ``rx_decode_skip_marked``

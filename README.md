@@ -98,10 +98,10 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | Pass length, t=3 at 2.0e-3, five passes (median / 99% / max) | ends by cycle 425 | 397 / 398 / 399 cycles, last issue at most cycle 379 | `make test-long` (`rx_long_t3`), `dv/unit/rx_decode/margin_report.py` |
 | Pass length, t=4 at 3.0e-3, five passes (median / 99% / max) | ends by cycle 425 | 398 / 400 / 405 cycles, last issue at most cycle 379 | `make test-long` (`rx_long_t4`), `dv/unit/rx_decode/margin_report.py` |
 | Extra router cycles in one pass, t=3 / t=4 (median / 99% / max) | at most 8 | 0 / 1 / 2 and 0 / 3 / 5; router hold cycles at most 0 and 7 | `make test-long` |
-| Store read port busy at the newest pair's macro (mean / worst bank) | below 75 % | 25.4 % / 26.1 % at one group a cycle and about 10 updates a group, measured before the update FIFO was cut from 32 to 16 entries | `syn_store_rate` |
-| Deepest store update FIFO, t=3 / t=4 at the target rates | room for the writes in flight (16 entries, mark 9) | 7 / 7 entries | `rx_decode_t3`, `rx_decode_t4` |
+| Store read port busy while the newest pair issues, t=3 / t=4 (mean / busiest macro) | below 75 % | 21.9 % / 22.3 % and 25.4 % / 26.0 % over 420 blocks | `make test-long` (`rx_long_t3`, `rx_long_t4`) |
+| Deepest bank FIFO at the target rates, t=3 / t=4 (store FIFOs of 16, flip FIFOs of 32) | reported | store 6 / 9 entries, flips 10 / 18 entries over 420 blocks | `make test-long` (`rx_long_t3`, `rx_long_t4`) |
 | Overhead reads that the next pass would have changed, t=3 / t=4 | counted | 0 of 421 / 0 of 421 | `make test-long` (`rx_long_overhead_t3`, `rx_long_overhead_t4`) |
-| Skipped decoder groups and late passes | none | 0 and 0 over 414 passes in each code at the target rates, and in the write-back, crowded-bank and inverted-row cases; the noisy-lane cases skip 15 to 17 groups and start one pass late, as the specification allows; dense groups on one store bank skip groups (known issue) | `rx_long_t3`, `rx_long_t4`, `rx_decode` list |
+| Skipped decoder groups and late passes | none at the target rates | 0 and 0 over 414 passes in each code at the target rates, and in the write-back, crowded-bank and inverted-row cases; the noisy-lane cases skip 19 and 18 groups and start one pass late, as the specification allows; dense groups on one store bank skip groups (known issue). Every pass, also after a skip, equals the model run over the groups it issued | `rx_long_t3`, `rx_long_t4`, `rx_decode` list |
 | Client words a frame, saturating client | 421 (t=3), 412 (t=4) | 421, 412 | `tx_t3_saturate`, `tx_t4_saturate` |
 | Steady 200 Gb/s client held off | never | never | `tx_steady_200g` |
 | Setup slack at the slow corner after synthesis, per unit, 450 MHz | no negative slack | +327.7 ps (`plm_tx_framer`) to +1,260 ps (`plm_syndrome_engine`) over fourteen units, among them the rebuilt store (+494.1 ps, 351,899 cells), its bank (+789.6 ps), the router (+626.9 ps), the window memory (+684.7 ps) and its bank (+727.9 ps); no wires; decode loop, receive core and top not measured | `make synth`, table in `syn/README.rst` |
@@ -112,7 +112,7 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 
 | Item | Reason |
 |---|---|
-| Tests listed in `dv/lists/known_failures.txt` fail | Dense groups that send many updates to the same entries of one store bank (`rx_decode_dense_skip`, `_eight`, `_two_banks`, `_split`, and the five `rx_decode_deadline_*` cases) now skip groups or end a pass late. Five of them (the four `rx_decode_dense_*` cases and `rx_decode_deadline_four`) passed with the previous merging store queue, so these are regressions. A store bank FIFO of 16 entries applies one update a cycle and never merges two queued updates of one entry, so eight dense groups need over 100 cycles of one bank. Merging a write into a queued entry of the same key would take them, at a cost in store cells that is not yet sized. Random errors at the target rates skip no group |
+| Dense corrections on one store bank skip groups (`rx_decode_dense_skip`, `_eight`, `_two_banks`, `_split`, `rx_decode_deadline_four`, and the four older `rx_decode_deadline_*` cases, all in `dv/lists/known_failures.txt`) | A dense group corrects t bits in each of its eight codewords, all crossing into one store bank, so it sends 15 updates to that bank (30 when half of the bits lie in the column part). They take 5 (10) router cycles at 3 writes a cycle, and the bank applies one update a cycle. The five named first passed with the previous store, whose merging pool of 32 entries a bank took 8 writes a cycle, so they are regressions against the rule that a test that has passed keeps passing. Two bank designs were run: the plain FIFO of 16 entries (11, 30, 30, 124 and 12 groups skipped in the five) and a FIFO that merges a write into a queued entry of its key (7, 30, 29, 124 and 8). Merging hardly helps, because the room mark of 9 lets only 7 entries queue before the router holds, while each dense group names 15 to 30 entries. Absorbing them needs about 24 to 40 entries a bank and more than 3 writes a cycle, the size of the previous store that missed 450 MHz and above the store budget of 400,000 cells (351,899 now), so the merging FIFO was not kept. The data stays correct: every pass of these tests equals the model run over the groups it issued. Random errors at the target rates skip no group |
 | The decode loop, receive core and whole top have no synthesis figure | Their runs had not finished when these figures were taken. The router now synthesizes in 23 minutes (249,987 cells) |
 | Hold slack before placement is slightly negative in two unit runs | `plm_corr_router` has -1.6 ps from a flop to the write data of its input FIFO macros and `plm_wm_bank` -1.1 ps from `arrive_addr_i` to the macro address (a 30 ps minimum input delay). Both need the flow's hold repair at placement, which has not been run |
 | The netlist test does not show that the RAM macros must hold their output between reads | The transmit framer's netlist also passed a short run with macro models that drive X while not reading, and no run reads and writes one macro address at the same edge, so the read-old-word rule is not exercised. Only `plm_bch_dec` and `plm_tx_framer` have a netlist test |
