@@ -67,7 +67,7 @@ module tb_plm_syn_store;
   plm_writeback_t writeback;
   plm_bank_op_t upd[Banks][PLM_ROUTE_K];
   logic [Banks-1:0] upd_room;
-  logic loop_empty;
+  logic summary_clear;
   logic summary_taken;
   logic summary_valid;
   logic departing_nonzero;
@@ -92,7 +92,7 @@ module tb_plm_syn_store;
       .writeback_i        (writeback),
       .upd_i              (upd),
       .upd_room_o         (upd_room),
-      .summary_clear_i    (loop_empty),
+      .summary_clear_i    (summary_clear),
       .summary_taken_o    (summary_taken),
       .summary_valid_o    (summary_valid),
       .departing_nonzero_o(departing_nonzero),
@@ -143,6 +143,16 @@ module tb_plm_syn_store;
   bit summary_taken_last;
   longint boundary_cycle;
 
+  event cycle_checked;
+
+  // FIFO model of the bank a directed case follows, keys in queue order
+  int model_bank;
+  bit model_held;
+  plm_store_key_t model_queue[$];
+  bit model_room;
+  int unsigned model_peak;
+  longint model_low_cycles;
+
   // Pass state
   bit pass_started;
   int unsigned pass_ages[$];
@@ -158,6 +168,7 @@ module tb_plm_syn_store;
   int unsigned newer_percent;
   int unsigned hot_percent;
   int unsigned reset_period;
+  string case_name;
 
   // Statistics
   longint issued_groups;
@@ -404,6 +415,18 @@ module tb_plm_syn_store;
       summary_known = 1'b0;
     end
 
+    // Compare the followed bank with its model
+    if (model_bank >= 0) begin
+      if (upd_room[model_bank] !== model_room) begin
+        fail($sformatf("bank %0d room flag %0d, expected %0d with %0d entries", model_bank,
+                       upd_room[model_bank], model_room, model_queue.size()));
+      end
+      if (probe_fill[model_bank] != model_queue.size()) begin
+        fail($sformatf("bank %0d holds %0d entries, expected %0d", model_bank,
+                       probe_fill[model_bank], model_queue.size()));
+      end
+    end
+
     // Record the room flags and the fill levels
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       if (upd_room[bank]) room_seen[bank] = cycle;
@@ -413,22 +436,38 @@ module tb_plm_syn_store;
     end
   endtask
 
-  // End the cycle and check the outputs of the next one
-  task automatic step();
-    #1;
-    if (measured_macro >= 0) begin
-      busy_cycles++;
-      for (int unsigned bank = 0; bank < Banks; bank++) begin
-        busy_newest[bank] += longint'(probe_read[bank][measured_macro]);
-        busy_other[bank] += longint'(probe_read[bank][1-measured_macro]);
+  // Take the inputs of the ending cycle at its clock edge
+  initial begin
+    forever begin
+      @(posedge clk);
+      model_cycle();
+      if (measured_macro >= 0) begin
+        busy_cycles++;
+        for (int unsigned bank = 0; bank < Banks; bank++) begin
+          busy_newest[bank] += longint'(probe_read[bank][measured_macro]);
+          busy_other[bank] += longint'(probe_read[bank][1-measured_macro]);
+        end
       end
+      measured_macro = -1;
+      cycle++;
     end
-    measured_macro = -1;
-    @(posedge clk);
-    cycle++;
-    @(negedge clk);
-    monitor();
-    clear_inputs();
+  end
+
+  // Check the outputs of the new cycle and clear the inputs
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n) monitor();
+      clear_inputs();
+      ->cycle_checked;
+    end
+  end
+
+  // End the cycle and wait for its checks
+  // The checks run once in their own process, because every inlined copy of them costs minutes
+  // of C++ compile time.
+  task automatic step();
+    @(cycle_checked);
   endtask
 
   function automatic bit room_allows(int unsigned bank);
@@ -534,7 +573,7 @@ module tb_plm_syn_store;
 
   // Run one cycle of random traffic
   function automatic void traffic_cycle();
-    loop_empty = outstanding == 0;
+    summary_clear = outstanding == 0;
     if (period_cycle == 0) boundary_cycle_start();
     arrival_cycle();
     router_cycle();
@@ -546,7 +585,7 @@ module tb_plm_syn_store;
   task automatic apply_reset();
     rst_n = 1'b0;
     clear_inputs();
-    loop_empty = 1'b1;
+    summary_clear = 1'b1;
     reads.delete();
     router.delete();
     outstanding = 0;
@@ -573,7 +612,7 @@ module tb_plm_syn_store;
       end
     end
     for (int unsigned bank = 0; bank < Banks; bank++) room_seen[bank] = Never;
-    repeat (3) @(negedge clk);
+    repeat (3) step();
     rst_n = 1'b1;
     step();
   endtask
@@ -789,6 +828,584 @@ module tb_plm_syn_store;
     wait_idle(500);
   endtask
 
+  // Update towards one row of one slot in one bank
+  function automatic tb_update_t bank_update(int unsigned slot, int unsigned row, int unsigned bank,
+                                             plm_syn_t value);
+    return '{
+        slot: PLM_PAIR_SLOT_W'(slot),
+        codeword: PLM_ROW_W'(Banks * row + bank),
+        value: value
+    };
+  endfunction
+
+  // Read the group that holds one row of a bank, which keeps that bank's FIFO head in place
+  function automatic void hold_read(int unsigned slot, int unsigned bank, int unsigned row);
+    present_issue(slot, PLM_GROUP_BANKS * (row % PLM_STORE_ROWS) + bank / Lanes, 1'b0);
+  endfunction
+
+  // Start following one bank FIFO, which must be empty
+  function automatic void model_start(int unsigned bank, bit held);
+    model_bank = int'(bank);
+    model_held = held;
+    model_queue.delete();
+    model_room = 1'b1;
+    model_peak = 0;
+    model_low_cycles = 0;
+    if (probe_fill[bank] != 0) fail($sformatf("bank %0d FIFO not empty at a case start", bank));
+  endfunction
+
+  function automatic void model_stop();
+    model_bank = -1;
+  endfunction
+
+  // Apply the writes of the ending cycle to the model, then its pop
+  // Every write takes a new entry, and the head leaves in every cycle in which no issue read holds
+  // it.
+  function automatic void model_cycle();
+    plm_store_key_t added[$];
+    int unsigned start_size;
+    int unsigned bank;
+    if (model_bank < 0) return;
+    bank = model_bank;
+    start_size = model_queue.size();
+    if (model_held && !(issue && 32'(issue_group) % PLM_GROUP_BANKS == bank / Lanes)) begin
+      fail("bench slip, head held without a read");
+    end
+    for (int unsigned port = 0; port < PLM_ROUTE_K; port++) begin
+      if (upd[bank][port].valid) begin
+        foreach (added[index]) begin
+          if (added[index] == upd[bank][port].key) fail("bench slip, one key twice in a cycle");
+        end
+        added.push_back(upd[bank][port].key);
+      end
+    end
+    if (!model_held && start_size != 0) void'(model_queue.pop_front());
+    foreach (added[index]) model_queue.push_back(added[index]);
+    if (model_queue.size() > PLM_UPD_FIFO_DEPTH) fail("model FIFO above its depth");
+    if (model_queue.size() > model_peak) model_peak = model_queue.size();
+    model_room = model_queue.size() + PLM_STORE_ROOM_MARK <= PLM_UPD_FIFO_DEPTH;
+    if (!model_room) model_low_cycles++;
+  endfunction
+
+  // Start a boundary in a directed case, without the arrival cadence of the traffic
+  function automatic void directed_boundary();
+    boundary_cycle_start();
+    arrivals_on = 1'b0;
+  endfunction
+
+  task automatic wait_summary(int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (summary_expected) begin
+      step();
+      waited++;
+      if (waited > limit) begin
+        fail("no summary in time");
+        return;
+      end
+    end
+  endtask
+
+  // Cancel every nonzero entry of a slot with router updates of its own value
+  task automatic zero_slot(int unsigned slot);
+    int unsigned row_base[Banks];
+    bit done;
+    wait_idle(200);
+    for (int unsigned bank = 0; bank < Banks; bank++) row_base[bank] = 0;
+    done = 1'b0;
+    while (!done) begin
+      done = 1'b1;
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        int unsigned sent;
+        sent = 0;
+        while (room_allows(bank) && sent < Ports && row_base[bank] < PLM_STORE_ROWS) begin
+          plm_syn_t value;
+          value = reference[slot][Banks*row_base[bank]+bank];
+          if (value != '0) begin
+            present_update(sent, bank_update(slot, row_base[bank], bank, value));
+            sent++;
+          end
+          row_base[bank]++;
+        end
+        if (row_base[bank] < PLM_STORE_ROWS) done = 1'b0;
+      end
+      step();
+    end
+    wait_idle(200);
+  endtask
+
+  // Read back every row of one slot in one bank
+  task automatic read_bank_rows(int unsigned slot, int unsigned bank);
+    wait_idle(300);
+    for (int unsigned row = 0; row < PLM_STORE_ROWS; row++) begin
+      hold_read(slot, bank, row);
+      step();
+    end
+    wait_idle(20);
+  endtask
+
+  // Read an entry with one update in the bank pipeline and the next one queued
+  // The first update leaves the empty FIFO in the cycle after its write. The second is written in
+  // that cycle with the head's key, so it takes a new entry and waits while the read samples.
+  task automatic case_pipeline_update(int unsigned slot, int unsigned codeword);
+    int unsigned bank;
+    int unsigned fill;
+    plm_syn_t value;
+    logic merged;
+    bank = codeword % Banks;
+    $display("case pipeline update: slot %0d codeword %0d, updates 2 and 1 cycles before the read",
+             slot, codeword);
+    wait_idle(100);
+    present_update(0, '{
+        slot: PLM_PAIR_SLOT_W'(slot),
+        codeword: PLM_ROW_W'(codeword),
+        value: random_syn()
+    });
+    step();
+    present_update(0, '{
+        slot: PLM_PAIR_SLOT_W'(slot),
+        codeword: PLM_ROW_W'(codeword),
+        value: random_syn()
+    });
+    step();
+    fill = probe_fill[bank];
+    present_issue(slot, codeword / Lanes, 1'b0);
+    step();
+    step();
+    if (fill != 1) fail($sformatf("pipeline update: %0d entries queued at the read, not 1", fill));
+    value  = issue_data[codeword%Lanes];
+    merged = issue_merged[codeword%Lanes];
+    step();
+    write_back_lane("pipeline update", slot, codeword / Lanes, codeword % Lanes, value, merged,
+                    random_syn().s7);
+  endtask
+
+  // Read an entry of the forming slot with its arrival ahead of a queued update to it
+  // The arrival takes the bank pipeline before the FIFO head, so the update still waits when the
+  // read comes one cycle later.
+  task automatic case_pipeline_arrival(int unsigned codeword, int unsigned delay);
+    plm_syn_t value;
+    logic merged;
+    $display("case pipeline arrival: slot %0d codeword %0d, read %0d cycles after", forming,
+             codeword, delay);
+    wait_idle(100);
+    present_arrival(0, forming, codeword, random_syn());
+    present_update(0, '{
+        slot: PLM_PAIR_SLOT_W'(forming),
+        codeword: PLM_ROW_W'(codeword),
+        value: random_syn()
+    });
+    for (int unsigned index = 0; index < delay; index++) step();
+    present_issue(forming, codeword / Lanes, 1'b0);
+    step();
+    step();
+    value  = issue_data[codeword%Lanes];
+    merged = issue_merged[codeword%Lanes];
+    step();
+    write_back_lane("pipeline arrival", forming, codeword / Lanes, codeword % Lanes, value, merged,
+                    random_syn().s7);
+  endtask
+
+  // Read the last row of a block in the first read after the boundary that made it the newest pair
+  // Rows 478 and 479 arrive after the boundary, beside an update of row 478 that waits behind
+  // them, and the read comes in the cycle that the summary allows it.
+  task automatic case_pipeline_boundary();
+    int unsigned previous;
+    int unsigned waited;
+    int unsigned last;
+    previous = forming;
+    last = Codewords - 2;
+    $display("case pipeline boundary: rows %0d and %0d of slot %0d arrive after the boundary", last,
+             last + 1, previous);
+    wait_idle(100);
+
+    // Send the rows before the boundary one a cycle
+    for (int unsigned row = 0; row < last; row++) begin
+      present_arrival(0, previous, row, random_syn());
+      step();
+    end
+    summary_clear = 1'b1;
+    directed_boundary();
+    step();
+
+    // Send the last rows with an update of one of them
+    present_arrival(0, previous, last, random_syn());
+    present_arrival(1, previous, last + 1, random_syn());
+    present_update(0, '{
+        slot: PLM_PAIR_SLOT_W'(previous),
+        codeword: PLM_ROW_W'(last),
+        value: random_syn()
+    });
+    step();
+
+    // Read them as soon as the summary has been taken
+    waited = 0;
+    while (!summary_taken && waited < 100) begin
+      step();
+      waited++;
+    end
+    if (!summary_taken) fail("pipeline boundary: no summary");
+    $display("case pipeline boundary: read %0d cycles after the last rows", waited + 1);
+    present_issue(previous, last / Lanes, 1'b0);
+    step();
+    step();
+    step();
+    wait_summary(100);
+  endtask
+
+  // Boundary while updates of the departing and draining slots wait at the back of a bank FIFO
+  // The draining slot is zero apart from one queued update, and each departing update turns its
+  // entry from zero to nonzero or back, so a capture that does not wait differs from the reference.
+  task automatic case_summary_queued(int unsigned bank);
+    int unsigned departing;
+    int unsigned draining;
+    int unsigned filler;
+    int unsigned fill;
+    tb_update_t updates[$];
+    departing = (forming + 3) % Slots;
+    draining = (forming + 2) % Slots;
+    filler = (forming + 5) % Slots;
+    $display("case summary queued: bank %0d, departing slot %0d, draining slot %0d", bank,
+             departing, draining);
+    zero_slot(draining);
+    marked_of[departing]   = 1'b0;
+    pair_marked[departing] = 1'b0;
+
+    // Fillers first, then the updates of the two summarized slots
+    for (int unsigned row = 0; row < 11; row++) begin
+      updates.push_back(bank_update(filler, row, bank, random_syn()));
+    end
+    for (int unsigned row = 11; row < PLM_STORE_ROWS; row++) begin
+      plm_syn_t value;
+      value = reference[departing][Banks*row+bank];
+      if (!nonzero(value, code_of[departing])) value = random_syn();
+      updates.push_back(bank_update(departing, row, bank, value));
+    end
+    updates.push_back(bank_update(draining, 7, bank, random_syn()));
+
+    // Send them as the room rule allows, the last ones in the boundary cycle
+    summary_clear = 1'b0;
+    while (updates.size() != 0) begin
+      int unsigned sent;
+      sent = 0;
+      while (sent < Ports && updates.size() != 0 && room_allows(bank)) begin
+        present_update(sent, updates.pop_front());
+        sent++;
+      end
+      if (updates.size() == 0) directed_boundary();
+      step();
+    end
+    summary_clear = 1'b1;
+    fill = probe_fill[bank];
+    $display("case summary queued: %0d entries queued when the loop empties", fill);
+    if (fill < 5) fail($sformatf("summary queued: only %0d entries queued at the clear", fill));
+    wait_summary(500);
+  endtask
+
+  // Fill a held bank FIFO with distinct keys from every prefill level, three a cycle as allowed
+  // The flag must follow the model, and one level must reach a full FIFO with the writes in flight.
+  task automatic case_room_mark(int unsigned bank);
+    int unsigned full_levels;
+    int unsigned hold_slot;
+    full_levels = 0;
+    hold_slot   = 6;
+    for (int unsigned prefill = 0; prefill <= PLM_STORE_ROOM_MARK; prefill++) begin
+      int unsigned written;
+      wait_idle(300);
+      model_start(bank, 1'b1);
+      hold_read(hold_slot, bank, 0);
+      step();
+
+      // Prefill, then wait for the flag to settle
+      written = 0;
+      for (int unsigned index = 0; index < 3 + (prefill + Ports - 1) / Ports; index++) begin
+        hold_read(hold_slot, bank, index);
+        for (int unsigned port = 0; port < Ports && written < prefill; port++) begin
+          present_update(port, bank_update(2 + 2 * (written / PLM_STORE_ROWS),
+                                           written % PLM_STORE_ROWS, bank, random_syn()));
+          written++;
+        end
+        step();
+      end
+
+      // Write three a cycle while the flag allows
+      for (int unsigned index = 0; index < 10; index++) begin
+        hold_read(hold_slot, bank, index);
+        if (room_allows(bank)) begin
+          for (int unsigned port = 0; port < Ports; port++) begin
+            present_update(port, bank_update(2 + 2 * (written / PLM_STORE_ROWS),
+                                             written % PLM_STORE_ROWS, bank, random_syn()));
+            written++;
+          end
+        end
+        step();
+      end
+      $display("case room mark: bank %0d prefill %0d, %0d writes, peak %0d of %0d", bank, prefill,
+               written, model_peak, PLM_UPD_FIFO_DEPTH);
+      if (model_peak == PLM_UPD_FIFO_DEPTH) full_levels++;
+      model_stop();
+      read_bank_rows(2, bank);
+      read_bank_rows(4, bank);
+    end
+    if (full_levels == 0) fail("room mark: no prefill level filled the FIFO");
+  endtask
+
+  // Clear each slot in turn with nothing pending for it, then land arrivals on it from row 0
+  // From the second turn of the ring each cleared slot holds the arrivals of its last turn.
+  task automatic case_slot_clear(int unsigned turns);
+    for (int unsigned turn = 0; turn < turns; turn++) begin
+      int unsigned cleared;
+      int unsigned rows;
+      cleared = (forming + 1) % Slots;
+      $display("case slot clear: boundary %0d clears slot %0d", turn, cleared);
+      wait_idle(300);
+
+      // Queue updates of other slots in a few banks, the boundary with the last of them
+      summary_clear = 1'b0;
+      for (int unsigned index = 0; index < 4; index++) begin
+        for (int unsigned pick = 0; pick < 4; pick++) begin
+          int unsigned bank;
+          int unsigned row;
+          bank = random_below(Banks);
+          row  = random_below(PLM_STORE_ROWS);
+          if (room_allows(bank) && !upd[bank][0].valid) begin
+            present_update(0, bank_update((forming + 2) % Slots, row, bank, random_syn()));
+            present_update(1, bank_update((forming + 3) % Slots, row, bank, random_syn()));
+            present_update(2, bank_update((forming + 5) % Slots, row, bank, random_syn()));
+          end
+        end
+        if (index == 3) directed_boundary();
+        step();
+      end
+      summary_clear = 1'b1;
+      wait_summary(500);
+
+      // Arrivals from row 0, then read the whole slot
+      rows = 32 + random_below(32);
+      for (int unsigned row = 0; row < rows; row++) begin
+        present_arrival(0, forming, row, random_syn());
+        step();
+      end
+      wait_idle(100);
+      for (int unsigned group = 0; group < Groups; group++) begin
+        present_issue(forming, group, 1'b0);
+        step();
+      end
+      wait_idle(20);
+    end
+  endtask
+
+  // Write a few keys behind a held head many times over, as the room rule allows
+  // In a merging FIFO each key takes one entry and every later write adds into it, so the FIFO
+  // holds the head and one entry a key, and the room flag stays high.
+  task automatic case_repeat_key(int unsigned bank, int unsigned keys, int unsigned cycles);
+    $display("case repeat key: bank %0d, %0d keys behind the head for %0d cycles", bank, keys,
+             cycles);
+    wait_idle(300);
+    model_start(bank, 1'b1);
+    hold_read(5, bank, 0);
+    step();
+    hold_read(5, bank, 1);
+    present_update(0, bank_update(3, 0, bank, random_syn()));
+    step();
+    for (int unsigned index = 0; index < cycles; index++) begin
+      hold_read(5, bank, index);
+      if (room_allows(bank)) begin
+        for (int unsigned key = 0; key < keys; key++) begin
+          present_update(key, bank_update(3, 1 + key, bank, random_syn()));
+        end
+      end
+      step();
+    end
+    hold_read(5, bank, 0);
+    step();
+    $display("case repeat key: %0d entries, flag low in %0d cycles", model_queue.size(),
+             model_low_cycles);
+    model_stop();
+    read_bank_rows(3, bank);
+  endtask
+
+  // Write the head's key again, then keep writing it beside a second key
+  task automatic case_head_key(int unsigned bank, bit held, int unsigned cycles);
+    if (held) $display("case head key: bank %0d, head held", bank);
+    else $display("case head key: bank %0d, head free", bank);
+    wait_idle(300);
+    model_start(bank, held);
+    if (held) hold_read(6, bank, 0);
+    step();
+    for (int unsigned index = 0; index < cycles; index++) begin
+      if (held) hold_read(6, bank, index);
+      if (room_allows(bank)) begin
+        present_update(0, bank_update(4, 9, bank, random_syn()));
+        if (index >= cycles / 2) present_update(1, bank_update(4, 2, bank, random_syn()));
+      end
+      step();
+    end
+    if (held) begin
+      hold_read(6, bank, 0);
+      step();
+    end
+    $display("case head key: %0d entries at the end", model_queue.size());
+    model_stop();
+    read_bank_rows(4, bank);
+  endtask
+
+  // Read an entry with several writes queued behind a held head, then add its correction
+  task automatic case_queued_writeback(int unsigned bank, int unsigned writes);
+    int unsigned group;
+    int unsigned lane;
+    plm_syn_t value;
+    logic merged;
+    tb_group item;
+    group = PLM_GROUP_BANKS * 1 + bank / Lanes;
+    lane  = bank % Lanes;
+    $display("case queued write-back: bank %0d, %0d writes to slot 3 row 1 behind a held head",
+             bank, writes);
+    wait_idle(300);
+    model_start(bank, 1'b1);
+    hold_read(5, bank, 0);
+    step();
+    hold_read(5, bank, 1);
+    present_update(0, bank_update(3, 0, bank, random_syn()));
+    step();
+    for (int unsigned index = 0; index < writes; index++) begin
+      hold_read(5, bank, index);
+      present_update(0, bank_update(3, 1, bank, random_syn()));
+      step();
+    end
+
+    // Read the entry, still queued behind the head
+    present_issue(3, group, 1'b0);
+    step();
+    hold_read(5, bank, 2);
+    step();
+    value  = issue_data[lane];
+    merged = issue_merged[lane];
+    if (merged !== 1'b1) fail("queued write-back: queued entry read without the merged flag");
+    if (model_queue.size() != 1 + writes) begin
+      fail($sformatf("queued write-back: model holds %0d entries", model_queue.size()));
+    end
+    model_stop();
+
+    // Add the correction while the entry still waits
+    // No read goes beside it, since an issue read in every cycle would keep an addition out of the
+    // bank pipeline, which the decode loop never does.
+    item = new();
+    item.slot = 3;
+    item.group = group;
+    item.lane_valid = '0;
+    item.plain = '0;
+    for (int unsigned index = 0; index < Lanes; index++) begin
+      item.value[index] = '0;
+      item.delta[index] = '0;
+    end
+    item.lane_valid[lane] = 1'b1;
+    item.plain[lane] = !merged;
+    item.delta[lane] = value;
+    item.value[lane] = merged ? value : '0;
+    present_writeback(item);
+    step();
+
+    // The entry must read zero once the queue drains
+    wait_idle(100);
+    present_issue(3, group, 1'b0);
+    step();
+    step();
+    if (issue_data[lane] != '0) begin
+      fail($sformatf("queued write-back: entry %h after the write-back, expected zero",
+                     issue_data[lane]));
+    end
+    step();
+  endtask
+
+  // Dense writes to a few keys of one bank, three a cycle while the room rule allows
+  // The head leaves every cycle. A merging FIFO holds at most one entry a key and one more copy of
+  // the head's key, so with six keys or fewer its flag never drops.
+  task automatic case_dense_keys(int unsigned bank, int unsigned keys, bit shuffled,
+                                 int unsigned cycles);
+    int unsigned next;
+    int unsigned flag_low;
+    int unsigned writes;
+    if (shuffled) begin
+      $display("case dense keys: bank %0d, %0d keys in random order, %0d cycles", bank, keys,
+               cycles);
+    end else begin
+      $display("case dense keys: bank %0d, %0d keys in turn, %0d cycles", bank, keys, cycles);
+    end
+    wait_idle(300);
+    model_start(bank, 1'b0);
+    next = 0;
+    flag_low = 0;
+    writes = 0;
+    for (int unsigned index = 0; index < cycles; index++) begin
+      if (room_allows(bank)) begin
+        bit used[PLM_STORE_ROWS];
+        for (int unsigned row = 0; row < PLM_STORE_ROWS; row++) used[row] = 1'b0;
+        for (int unsigned port = 0; port < Ports && port < keys; port++) begin
+          int unsigned row;
+          if (shuffled) begin
+            do row = random_below(keys); while (used[row]);
+          end else begin
+            row  = next;
+            next = (next + 1) % keys;
+          end
+          used[row] = 1'b1;
+          present_update(port, bank_update(2, row, bank, random_syn()));
+          writes++;
+        end
+      end
+      step();
+      if (!upd_room[bank]) flag_low++;
+    end
+    $display("case dense keys: %0d writes, peak %0d entries, flag low in %0d cycles", writes,
+             model_peak, flag_low);
+    model_stop();
+    read_bank_rows(2, bank);
+  endtask
+
+  // Run one named directed case, then a boundary that must be summarized
+  task automatic run_case(string name);
+    $display("case %s", name);
+    if (name == "pipeline") begin
+      case_pipeline_update(3, 8 * 21 + 6);
+      case_pipeline_update(4, 8 * 50 + 1);
+      for (int unsigned delay = 1; delay <= 3; delay++) begin
+        case_pipeline_arrival(32 * delay + 11, delay);
+      end
+      case_pipeline_boundary();
+    end else if (name == "summary_queued") begin
+      case_summary_queued(13);
+      case_summary_queued(30);
+    end else if (name == "room_mark") begin
+      case_room_mark(9);
+    end else if (name == "slot_clear") begin
+      case_slot_clear(2 * Slots);
+    end else if (name == "repeat_key") begin
+      case_repeat_key(17, 1, 20);
+      case_repeat_key(4, 3, 30);
+    end else if (name == "head_key") begin
+      case_head_key(22, 1'b1, 20);
+      case_head_key(7, 1'b0, 20);
+    end else if (name == "queued_writeback") begin
+      case_queued_writeback(11, 6);
+      case_queued_writeback(28, 2);
+    end else if (name == "dense_keys") begin
+      case_dense_keys(1, 15, 1'b0, 300);
+      case_dense_keys(14, 15, 1'b1, 300);
+      case_dense_keys(25, 6, 1'b0, 200);
+      case_dense_keys(25, 6, 1'b1, 200);
+      case_dense_keys(19, 7, 1'b1, 200);
+    end else begin
+      fail($sformatf("unknown case %s", name));
+    end
+    wait_idle(500);
+    $display("case %s: closing boundary", name);
+    summary_clear = 1'b1;
+    directed_boundary();
+    step();
+    wait_summary(500);
+  endtask
+
   // Read every entry of every slot
   task automatic read_all();
     $display("reading every entry");
@@ -822,17 +1439,18 @@ module tb_plm_syn_store;
       end
     end
     while (outstanding != 0 || summary_expected) begin
-      loop_empty = outstanding == 0;
+      summary_clear = outstanding == 0;
       router_cycle();
       step();
     end
-    loop_empty = 1'b1;
+    summary_clear = 1'b1;
     wait_idle(2000);
   endtask
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("periods=%d", periods)) periods = 12;
+    if (!$value$plusargs("case=%s", case_name)) case_name = "";
+    if (!$value$plusargs("periods=%d", periods)) periods = case_name == "" ? 12 : 0;
     if (!$value$plusargs("density=%d", density)) density = 70;
     if (!$value$plusargs("correct=%d", correct_percent)) correct_percent = 76;
     if (!$value$plusargs("heavy=%d", heavy)) heavy = 0;
@@ -855,21 +1473,26 @@ module tb_plm_syn_store;
     max_fill = 0;
     busy_cycles = 0;
     measured_macro = -1;
+    model_bank = -1;
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       busy_newest[bank] = 0;
       busy_other[bank]  = 0;
     end
     apply_reset();
 
-    // Directed cases
-    directed_writeback("queued update", 3, 5, 2, 1);
-    directed_writeback("update just applied", 6, 17, 4, 2);
-    directed_writeback("settled entry", 5, 40, 7, 100);
-    directed_arrival(10, 3);
-    for (int unsigned prefill = 0; prefill <= Ports; prefill++) begin
-      directed_burst(5 + 8 * (prefill % 4), prefill);
+    // Directed cases, one named case or the set that runs before the traffic
+    if (case_name != "") begin
+      run_case(case_name);
+    end else begin
+      directed_writeback("queued update", 3, 5, 2, 1);
+      directed_writeback("update just applied", 6, 17, 4, 2);
+      directed_writeback("settled entry", 5, 40, 7, 100);
+      directed_arrival(10, 3);
+      for (int unsigned prefill = 0; prefill <= Ports; prefill++) begin
+        directed_burst(5 + 8 * (prefill % 4), prefill);
+      end
+      directed_mix(4000);
     end
-    directed_mix(4000);
     read_all();
 
     // Random traffic
