@@ -16,15 +16,16 @@ const
   ROOM_MARK : ROUTE_K * ROUTE_INFLIGHT;
   UPD_FIFO_DEPTH : ROOM_MARK + 1;
 
-  -- Decoder outcomes, uncorrected or corrected with up to two crossing updates in one bank
+  -- Decoder outcomes: uncorrected, corrected without a crossing update, one update to any
+  -- target, or one update of each neighbour pair in one bank
   TARGETS : 2 * BANKS;
-  MASKS : 16;
+  OUTCOMES : 2 + TARGETS + BANKS;
 
 type
   age_t : 0..RING-1;
   bank_t : 0..BANKS-1;
   target_t : 0..TARGETS-1;
-  choice_t : 0..MASKS;
+  choice_t : 0..OUTCOMES-1;
   bit_t : 0..1;
   lane_t : 0..ROUTE_K-1;
   lane_count_t : 0..ROUTE_K;
@@ -37,6 +38,7 @@ type
   credit_t : 0..CREDITS;
   outstanding_t : 0..ISSUE_STAGES + ROUTER_FIFO_DEPTH + 3;
   count_t : 0..63;
+  slot_count_t : 0..UPD_FIFO_DEPTH + STORE_STAGES;
 
   -- One codeword group from issue to retire, bank is also the codeword
   -- mismatch_read is the issue value XOR the true value at the read, since_read the parity of
@@ -98,8 +100,9 @@ var
   out_writeback : array [bank_t] of op_t;
   out_retire : boolean;
 
-  -- Store banks
+  -- Store banks, with the count of queued and in-pipeline operations of every slot
   banks : array [bank_t] of bank_state_t;
+  slot_count : array [age_t] of array [bank_t] of slot_count_t;
 
 function target_bank(target : target_t) : bank_t;
 begin
@@ -115,17 +118,15 @@ begin
   return age - 1;
 end;
 
-function mask_has(choice : choice_t; target : target_t) : boolean;
-var
-  rest : 0..MASKS;
+function outcome_has(choice : choice_t; target : target_t) : boolean;
 begin
-  rest := choice - 1;
-  for step : target_t do
-    if step < target then
-      rest := rest / 2;
-    endif;
-  endfor;
-  return rest % 2 = 1;
+  if choice < 2 then
+    return false;
+  endif;
+  if choice < 2 + TARGETS then
+    return target = choice - 2;
+  endif;
+  return target_bank(target) = choice - 2 - TARGETS;
 end;
 
 -- Count updates and write-backs of one entry held by a group
@@ -237,6 +238,19 @@ begin
   return value;
 end;
 
+-- Recount every slot from the bank FIFOs and pipelines
+function counts_consistent() : boolean;
+begin
+  for age : age_t do
+    for bank : bank_t do
+      if stored_count(age, bank) != slot_count[age][bank] then
+        return false;
+      endif;
+    endfor;
+  endfor;
+  return true;
+end;
+
 function loop_idle() : boolean;
 begin
   if outstanding != 0 | router_fill != 0 | scatter.valid | out_retire then
@@ -296,35 +310,11 @@ begin
     return false;
   endif;
   for bank : bank_t do
-    if stored_count(DEPARTING, bank) != 0 | stored_count(DRAINING, bank) != 0 then
+    if slot_count[DEPARTING][bank] != 0 | slot_count[DRAINING][bank] != 0 then
       return false;
     endif;
   endfor;
   return true;
-end;
-
--- Allow no update, one update, or one update of each neighbour pair in one bank
-function choice_allowed(choice : choice_t) : boolean;
-var
-  count : 0..TARGETS;
-  bank : bank_t;
-begin
-  if choice = 0 then
-    return true;
-  endif;
-  count := 0;
-  for target : target_t do
-    if mask_has(choice, target) then
-      if count = 1 then
-        if target_bank(target) != bank then
-          return false;
-        endif;
-      endif;
-      count := count + 1;
-      bank := target_bank(target);
-    endif;
-  endfor;
-  return count <= 2;
 end;
 
 function slip_allowed() : boolean;
@@ -404,6 +394,7 @@ begin
     else
       mismatch[op.age][bank] := !mismatch[op.age][bank];
     endif;
+    slot_count[op.age][bank] := slot_count[op.age][bank] - 1;
   endif;
 end;
 
@@ -432,10 +423,12 @@ begin
     if offset < RING - 1 then
       mismatch[RING - 1 - offset] := mismatch[RING - 2 - offset];
       marked[RING - 1 - offset] := marked[RING - 2 - offset];
+      slot_count[RING - 1 - offset] := slot_count[RING - 2 - offset];
     endif;
   endfor;
   for bank : bank_t do
     mismatch[0][bank] := false;
+    slot_count[0][bank] := 0;
   endfor;
   marked[0] := false;
 
@@ -536,10 +529,7 @@ begin
     issued.since_read := false;
     issued.corrected := choice != 0;
     for target : target_t do
-      issued.targets[target] := false;
-      if choice != 0 then
-        issued.targets[target] := mask_has(choice, target);
-      endif;
+      issued.targets[target] := outcome_has(choice, target);
     endfor;
   endif;
 
@@ -565,11 +555,13 @@ begin
     popped := false;
     if out_writeback[bank].valid then
       banks[bank].pipe[0] := out_writeback[bank];
+      slot_count[out_writeback[bank].age][bank] := slot_count[out_writeback[bank].age][bank] + 1;
     elsif arrival = 1 & bank = 0 then
       clear_op(banks[bank].pipe[0]);
       banks[bank].pipe[0].valid := true;
       banks[bank].pipe[0].kind := OP_UPDATE;
       banks[bank].pipe[0].age := 0;
+      slot_count[0][bank] := slot_count[0][bank] + 1;
     elsif banks[bank].fill != 0 then
       popped := true;
       clear_op(banks[bank].pipe[0]);
@@ -595,6 +587,7 @@ begin
         assert fill < UPD_FIFO_DEPTH "store bank FIFO overflow";
         banks[bank].fifo[fill] := out_writes[bank][lane].age;
         fill := fill + 1;
+        slot_count[out_writes[bank][lane].age][bank] := slot_count[out_writes[bank][lane].age][bank] + 1;
       endif;
     endfor;
     banks[bank].fill := fill;
@@ -754,6 +747,11 @@ startstate "empty loop"
     endfor;
     banks[bank].room := true;
   endfor;
+  for age : age_t do
+    for bank : bank_t do
+      slot_count[age][bank] := 0;
+    endfor;
+  endfor;
   out_retire := false;
 end;
 
@@ -761,7 +759,7 @@ end;
 -- Arrivals reach bank 0 only, in a cycle without a write-back to it.
 ruleset choice : choice_t; arrival : bit_t; boundary : bit_t; slip : bit_t do
   rule "clock"
-    (choice = 0 | issue_allowed()) & choice_allowed(choice)
+    (choice = 0 | issue_allowed())
     & (arrival = 0 | !out_writeback[0].valid)
     & (boundary = 0 | summary_taken)
     & (slip = 0 | (boundary = 0 & slip_allowed()))
@@ -776,6 +774,9 @@ invariant "store equals the true value with pending changes"
       mismatch[age][bank] = (pending_count(age, bank) % 2 = 1)
     endforall
   endforall;
+
+invariant "slot count equals the queued and in-pipeline operations"
+  counts_consistent();
 
 liveness "every pass ends and the loop empties"
   !pass_active & summary_taken & loop_idle();

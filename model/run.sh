@@ -8,6 +8,7 @@ build_root="${PLM_BUILD:-build}"
 [ "${build_root#/}" != "$build_root" ] || build_root="$root/$build_root"
 build="$build_root/model_murphi"
 threads=2
+build_jobs=2
 time_limit=300
 fault_limit=120
 
@@ -18,17 +19,24 @@ fail() {
 }
 
 # Check the tools
-for tool in rumur cc timeout sed grep; do
+for tool in rumur cc timeout sed grep patch; do
   command -v "$tool" >/dev/null 2>&1 || fail "$tool not found, install it before running the model"
 done
 mkdir -p "$build" || fail "cannot create $build"
 
+# Wait for a free build slot
+throttle() {
+  while [ "$(jobs -rp | wc -l)" -ge "$build_jobs" ]; do
+    wait -n
+  done
+}
+
 # Generate and compile one verifier, the result is left in $build/$name.built
 build_one() {
-  local name="$1" source="$2"
+  local name="$1" source="$2" build_threads="$3"
   rm -f "$build/$name.built"
-  if ! rumur --set-capacity 268435456 --pack-state off --threads "$threads" --output "$build/$name.c" "$source" \
-      >"$build/$name.gen.log" 2>&1; then
+  if ! rumur --set-capacity 268435456 --pack-state off --threads "$build_threads" --output "$build/$name.c" \
+      "$source" >"$build/$name.gen.log" 2>&1; then
     echo "rumur failed on $name, see $build/$name.gen.log" >"$build/$name.built"
     return
   fi
@@ -39,22 +47,47 @@ build_one() {
   echo ok >"$build/$name.built"
 }
 
-# Build a model and its fault variants side by side
+built() {
+  local name="$1"
+  [ -f "$build/$name.built" ] || fail "no build result for $name"
+  [ "$(cat "$build/$name.built")" = ok ] || fail "$(cat "$build/$name.built")"
+}
+
+# Build a model and its FAULT variants
 build_all() {
   local model="$1" source="$2" faults="$3" fault variant
   echo "model: generating and compiling $model and $faults fault variants"
-  build_one "$model" "$source" &
+  build_one "$model" "$source" "$threads" &
   for fault in $(seq 1 "$faults"); do
     variant="$build/${model}_fault_$fault.m"
     sed -e "s/^  FAULT : 0;/  FAULT : $fault;/" "$source" >"$variant"
     grep -q "^  FAULT : $fault;" "$variant" || fail "cannot set FAULT $fault in $model"
-    build_one "${model}_fault_$fault" "$variant" &
+    throttle
+    build_one "${model}_fault_$fault" "$variant" "$threads" &
   done
   wait
-  for name in "$model" $(seq -f "${model}_fault_%g" 1 "$faults"); do
-    [ -f "$build/$name.built" ] || fail "no build result for $name"
-    [ "$(cat "$build/$name.built")" = ok ] || fail "$(cat "$build/$name.built")"
+  built "$model"
+  for fault in $(seq 1 "$faults"); do
+    built "${model}_fault_$fault"
   done
+}
+
+# Build one verifier per planted fault from a patched copy of the model
+# A fault verifier runs on one thread, so it reports the same counterexample every time.
+build_patched() {
+  local model="$1" patch name
+  for patch in "$root/model/faults/${model}_"*.patch; do
+    name="$(basename "$patch" .patch)"
+    rm -f "$build/$name.built"
+    if ! patch --fuzz=0 --silent --output="$build/$name.m" "$root/model/$model.m" "$patch" \
+        >"$build/$name.patch.log" 2>&1; then
+      echo "$patch does not apply to model/$model.m, see $build/$name.patch.log" >"$build/$name.built"
+      continue
+    fi
+    throttle
+    build_one "$name" "$build/$name.m" 1 &
+  done
+  wait
 }
 
 # Run one verifier alone, because its threads spin while they wait
@@ -67,11 +100,31 @@ run_one() {
   [ "$run_status" -ne 124 ] || fail "$name timed out after $limit s"
 }
 
-# Check a model as specified, then each planted fault
+# Fail unless the verifier found exactly one error, and name the check that fired
+caught() {
+  local name="$1"
+  if [ "$run_status" -eq 0 ] || ! grep -q "1 error(s) found" "$build/$name.log"; then
+    fail "$name was not caught, see $build/$name.log"
+  fi
+  reason="$(grep -m 1 -E '^[[:space:]]*(Assertion failed|invariant .* failed|liveness property .* violated|deadlock)' \
+    "$build/$name.log" | sed -e 's/^[[:space:]]*//' -e 's#[^ ]*/##' -e 's/:$//')"
+  [ -n "$reason" ] || fail "no error reason in $build/$name.log"
+}
+
+# Check a model as specified, then each FAULT variant and each planted fault
 check_model() {
-  local model="$1" faults="$2" source="$root/model/$1.m" summary reason fault
+  local model="$1" faults="$2" source="$root/model/$1.m" summary fault patch name expected
   [ -f "$source" ] || fail "missing $source"
   build_all "$model" "$source" "$faults"
+
+  # Build the patched copies while the model runs
+  local patched=false patched_job=""
+  if compgen -G "$root/model/faults/${model}_*.patch" >/dev/null; then
+    patched=true
+    echo "model: patching and compiling the planted faults of $model"
+    build_patched "$model" >"$build/${model}_faults.log" 2>&1 &
+    patched_job=$!
+  fi
 
   run_one "$model" "$time_limit"
   summary="$(grep -E '^[[:space:]]+[0-9]+ states, [0-9]+ rules fired' "$build/$model.log" | tr -s ' ')"
@@ -84,14 +137,24 @@ check_model() {
 
   for fault in $(seq 1 "$faults"); do
     run_one "${model}_fault_$fault" "$fault_limit"
-    if [ "$run_status" -eq 0 ] || ! grep -q "1 error(s) found" "$build/${model}_fault_$fault.log"; then
-      fail "$model fault $fault was not caught, see $build/${model}_fault_$fault.log"
-    fi
-    reason="$(sed -n -e '/error trace for the error/,$p' "$build/${model}_fault_$fault.log" \
-      | grep -m 1 -E 'Assertion failed|invariant .* failed|deadlock|liveness' \
-      | sed -e 's/^[[:space:]]*//' -e 's#[^ ]*/##')"
-    [ -n "$reason" ] || fail "no error reason in $build/${model}_fault_$fault.log"
+    caught "${model}_fault_$fault"
     echo "model: $model fault $fault caught in $run_seconds s: $reason"
+  done
+
+  "$patched" || return 0
+  wait "$patched_job" || fail "cannot build the planted faults of $model, see $build/${model}_faults.log"
+  for patch in "$root/model/faults/${model}_"*.patch; do
+    name="$(basename "$patch" .patch)"
+    built "$name"
+    expected="$(sed -n -e 's/^Expect: //p' "$patch")"
+    [ -n "$expected" ] || fail "no Expect line in $patch"
+
+    # Some faults are found only by the liveness proof over the whole state space
+    run_one "$name" "$time_limit"
+    caught "$name"
+    grep -q -F -- "$expected" <<<"$reason" || fail "$name tripped '$reason', not '$expected'"
+    summary="$(grep -E '^[[:space:]]+[0-9]+ states, [0-9]+ rules fired' "$build/$name.log" | tr -s ' ')"
+    echo "model: $name caught in $run_seconds s: $reason,$summary"
   done
 }
 

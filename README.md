@@ -62,7 +62,7 @@ calls the test command below.
 | `make test-long` | 420-block residual-error runs in both codes with the stored-syndrome check, outside CI |
 | `make synth` | OpenROAD flow synthesis and timing of each unit at full size, outside CI (`UNIT=<name>` for one) |
 | `make -C syn netlist UNIT=<name>` | Icarus simulation of a unit's synthesis netlist against the reference model (`plm_bch_dec`, `plm_tx_framer`), outside CI |
-| `make model` | Murphi models of the syndrome store protocol and of the code switch announcement, outside CI (needs the `rumur` package) |
+| `make model` | Murphi models of the syndrome store protocol and of the code switch announcement, each with its planted faults applied to copies, outside CI (needs `rumur` and `patch`) |
 
 A single test runs with `python3 dv/run_tests.py <name>`. Its logs and trace
 stay in `build/test/<name>/`, and `PLM_BUILD=<folder>` moves them. The runner
@@ -126,5 +126,5 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | Counter saturation and `CNT_SATURATED` are not reached at the top level | Traffic cannot reach 2^32 in a test; the register file's unit test covers them |
 | Set-versus-clear order of the receive interrupt sources is not tested at the top level | Their set edge is not fixed by the specification, so it cannot be aimed at |
 | The stored-syndrome checker waits for slots with queued flips instead of accounting for them | Pairs whose blocks are not settled are checked at a later boundary; none waited in the runs so far |
-| The Murphi models are cut down | The decode pipeline model has two banks, two codewords a pair in groups of one, two window pairs in a five-slot ring and one write a bank a cycle, and leaves out the window memory FIFOs, merging inside a group and the issue deadline. The code switch model uses countdowns of 2 and 3 frames and a frame count modulo 8 (`model/README.rst`) |
+| The Murphi models are cut down | The decode pipeline model has two banks, two codewords a pair in groups of one, two window pairs in a five-slot ring and one write a bank a cycle, and leaves out the window memory FIFOs, merging inside a group, the store bank's arrival and write-back registers and the issue deadline. The code switch model uses countdowns of 2 and 3 frames and a frame count modulo 8 (`model/README.rst`) |
 | The decoder's unit test takes more than a minute on first run | Vector generation with galois and the Verilator build dominate |
