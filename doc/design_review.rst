@@ -362,7 +362,7 @@ now holds only the router.
        unmerged lane by a plain write.
      - ``rx_decode_writeback``, ``rx_decode_writeback_t3`` (coverage
        ``read_merged`` and ``writeback_rmw``), the D1 case of ``syn_store``,
-       decode pipeline model counterexamples 1 and 4
+       decode pipeline model faults ``plain_after_merged_read`` and ``issue_read_removes``
    * - D2
      - Several groups are still between the room check and a bank FIFO when
        its flag is sampled, so a one-cycle high mark lets them overflow it.
@@ -372,7 +372,7 @@ now holds only the router.
        after a flag was seen high. Assertions in the router and in both bank
        FIFOs count the writes since each flag was last high.
      - ``rx_decode_crowd``, ``corr_router_dense``, ``syn_store_heavy``,
-       ``window_mem_dense``, model counterexample 2
+       ``window_mem_dense``, model fault ``room_mark_short``
    * - D3
      - A noisy line lane sends every row-part update to one store bank, the
        pass overruns, and an ``RX_PASSES`` change at that boundary lets a pair
@@ -383,7 +383,7 @@ now holds only the router.
        issue deadline is a target from registered counts. The store has eight
        pair slots and clears a slot a full period after it departs.
      - ``rx_decode_noisy_lane``, ``rx_decode_noisy_lane_t3``,
-       ``rx_noisy_lane``, model counterexamples 3 and 6
+       ``rx_noisy_lane``, model faults ``no_pair_interlock`` and ``ring_short``
    * - D4
      - The stored-syndrome invariant fails on a correct design while a flip is
        in memory and its crossing update still waits in a store FIFO.
