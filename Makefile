@@ -28,14 +28,15 @@ lint:
 
 # Elaboration runs
 # The top is read with the component decoders as black boxes, then each decoder width is read
-# and checked on its own and its port list joins the top for the whole-design checks.
+# and checked on its own and its port list joins the top for the whole-design checks. The
+# decoder widths are read side by side, because each read takes minutes.
 ELAB      := $(BUILD)/elab
 ELAB_READ := read_slang --no-proc --unroll-limit=100000 -D SYNTHESIS -f $(FILELIST)
 ELAB_TOP  := syn/elab.ys
 
 elab:
 	@mkdir -p $(ELAB)
-	@rm -f $(ELAB)/*.il
+	@rm -f $(ELAB)/*.il $(ELAB)/*.out
 	@echo "elab: reading $(TOP) with the component decoders as black boxes"
 	yosys -q -l $(ELAB)/read.log -s $(ELAB_TOP)
 	$(PYTHON) syn/check_undriven.py $(ELAB)/buffers.il
@@ -46,15 +47,21 @@ elab:
 	fi; \
 	params=$$(sed -n 's/^ *parameter \\\([^ ]*\) .*/ -unset \1/p' $(ELAB)/decoders.il | sort -u | tr -d '\n'); \
 	boxes=""; \
+	pids=""; \
 	for width in $$(echo "$$widths" | sort -un); do \
 	  echo "elab: checking plm_bch_dec with TAG_W=$$width"; \
-	  yosys -q -l $(ELAB)/bch_dec_$$width.log -p "$(ELAB_READ) --top plm_bch_dec -G TAG_W=$$width; \
+	  ( yosys -q -l $(ELAB)/bch_dec_$$width.log -p "$(ELAB_READ) --top plm_bch_dec -G TAG_W=$$width; \
 	    hierarchy -check -top plm_bch_dec; select t:\$$buf; write_rtlil -selected $(ELAB)/buffers_bch_dec_$$width.il; \
 	    select -clear; script syn/elab_unit.ys; blackbox plm_bch_dec; rename plm_bch_dec plm_bch_dec_$$width; \
-	    write_rtlil $(ELAB)/bch_dec_$$width.il" || exit 1; \
-	  $(PYTHON) syn/check_undriven.py $(ELAB)/buffers_bch_dec_$$width.il || exit 1; \
+	    write_rtlil $(ELAB)/bch_dec_$$width.il" && \
+	    $(PYTHON) syn/check_undriven.py $(ELAB)/buffers_bch_dec_$$width.il ) > $(ELAB)/bch_dec_$$width.out 2>&1 & \
+	  pids="$$pids $$!"; \
 	  boxes="$$boxes; read_rtlil $(ELAB)/bch_dec_$$width.il; chtype -set plm_bch_dec_$$width t:plm_bch_dec r:TAG_W=$$width %i"; \
 	done; \
+	failed=0; \
+	for pid in $$pids; do wait $$pid || failed=1; done; \
+	cat $(ELAB)/bch_dec_*.out; \
+	if [ "$$failed" -ne 0 ]; then echo "elab: a decoder width check failed"; exit 1; fi; \
 	echo "elab: checking $(TOP)"; \
 	yosys -q -l $(ELAB)/yosys.log -p "read_rtlil $(ELAB)/design.il$$boxes; setparam$$params t:plm_bch_dec_*; \
 	  hierarchy -check -top $(TOP); select =plm_bch_dec_* t:plm_bch_dec_* %u; \

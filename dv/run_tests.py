@@ -20,6 +20,8 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD_ROOT = ROOT / os.environ.get("PLM_BUILD", "build")
 BUILD = BUILD_ROOT / "test"
 TIMES = BUILD / "times.json"
+# Verdicts of the current run, for the commands it starts, such as the mutant baseline
+RESULTS = BUILD / "results.json"
 # Compile the code that runs once (initial and settle) without optimization, because it is a
 # fifth of the top-level model and -O1 triples its compile time
 VERILATOR_FLAGS = [
@@ -29,7 +31,11 @@ VERILATOR_FLAGS = [
 ]
 # Compile each generated file on its own, so that the compiler cache reuses every file a
 # planted fault leaves unchanged
-OUTPUT_GROUPS = ["--output-groups", "0"]
+OUTPUT_GROUPS = 0
+# Compile the top-level testbench in eight groups, which takes a fifth less compile time, because
+# only one mutant rebuilds it. A count must not follow the cores, so that a mutant copy groups its
+# files as the main run did.
+GROUPED_BUILDS = {"dv/tb/tb.f": 8}
 
 # Estimated seconds of one CPU for work that has no recorded time yet
 DEFAULT_COST = {"build": 300, "sv": 60, "svpy": 90, "py": 30, "cmd": 300}
@@ -228,7 +234,8 @@ def build_sv(filelist, top, timeout, jobs):
     out.mkdir(parents=True, exist_ok=True)
     if reuse_build(key, out):
         return True, "reused"
-    build_cmd = ["verilator", *VERILATOR_FLAGS, *OUTPUT_GROUPS, "-j", str(jobs),
+    groups = GROUPED_BUILDS.get(filelist, OUTPUT_GROUPS)
+    build_cmd = ["verilator", *VERILATOR_FLAGS, "--output-groups", str(groups), "-j", str(jobs),
                  "-f", str(ROOT / filelist), "--top-module", top,
                  "-Mdir", str(out / "obj"), "-o", "sim", "+incdir+" + str(ROOT / "rtl" / "common")]
     code = run(build_cmd, out / "build.log", timeout)
@@ -274,7 +281,7 @@ def run_cmd(name, args, timeout, jobs):
     # Run a make target or other command as one check, telling it the cores it may use
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
-    env = dict(ENV, PLM_JOBS=str(jobs))
+    env = dict(ENV, PLM_JOBS=str(jobs), PLM_RESULTS=str(RESULTS))
     code = run(args, out / "run.log", timeout, env=env)
     return code == 0, "" if code == 0 else "see " + str((out / "run.log").relative_to(ROOT))
 
@@ -289,11 +296,32 @@ def run_py(name, args, timeout):
     return passed, "" if passed else "see " + str((out / "run.log").relative_to(ROOT))
 
 
+def write_results(verdicts):
+    # Replace the file whole, so that a reader never sees half of it
+    partial = RESULTS.with_suffix(".part")
+    partial.write_text(json.dumps(verdicts, indent=1, sort_keys=True) + "\n")
+    partial.replace(RESULTS)
+
+
 def load_times():
     try:
         return json.loads(TIMES.read_text())
     except (OSError, ValueError):
         return {}
+
+
+def mutant_tests():
+    # Name the tests in the test column of the mutant table
+    table = ROOT / "dv" / "mutants" / "mutants.tsv"
+    names = set()
+    if not table.exists():
+        return names
+    for line in table.read_text().splitlines():
+        fields = line.split("\t")
+        if line.startswith("#") or len(fields) < 7 or fields[0] == "id":
+            continue
+        names.update(fields[6].split(","))
+    return names
 
 
 def plan(tests, times, jobs):
@@ -329,10 +357,16 @@ def plan(tests, times, jobs):
                 generators.setdefault(source, []).append((path, task))
     # Start the mutant runs after the testbench builds, so that their copies find the compiled
     # files of the unchanged modules in the compiler cache
+    # They also wait for the tests that judge the mutants, whose verdicts and stimulus then
+    # stand in for the mutant baseline.
     builds = [task for task in order if task.kind == "build"]
+    judging = mutant_tests()
     for task in order:
         if task.kind == "cmd" and task.label not in STATIC_CHECKS:
             task.after = builds
+            if task.label == "mutants":
+                task.after = builds + [other for other in order
+                                       if other.kind != "build" and other.label in judging]
     for task in order:
         for need in task.needs + task.after:
             need.users.append(task)
@@ -378,6 +412,8 @@ def main():
     BUILD.mkdir(parents=True, exist_ok=True)
     times = load_times()
     tasks = plan(tests, times, jobs)
+    verdicts = {}
+    write_results(verdicts)
     say(f"running {len(tests)} tests with {jobs} jobs")
 
     # Hand out the cores, the highest ranked ready task first
@@ -438,6 +474,8 @@ def main():
                     status = "FAIL"
                     failed += 1
                 say(f"  {status} {task.label} {seconds:.0f} s, cpu {cpu:.0f} s {detail}")
+                verdicts[task.label] = "PASS" if ok else "FAIL"
+                write_results(verdicts)
             state["free"] += cores
             guard.notify_all()
 

@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import difflib
+import json
 import os
 import pathlib
 import re
@@ -21,7 +22,9 @@ WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
 FILELIST = ROOT / "rtl" / "plm_fec.f"
 LISTS = ROOT / "dv" / "lists"
-BUILD = ROOT / "build" / "mutants"
+# Build folder of the calling test run, whose testbenches and stimulus the copies may take
+MAIN_BUILD = ROOT / os.environ.get("PLM_BUILD", "build")
+BUILD = MAIN_BUILD / "mutants"
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "test", "unit", "class"]
 MAX_WAIVERS = 2
 
@@ -238,7 +241,8 @@ def apply_mutant(row, copy):
 def copy_environment():
     # Keep the copies' work below their own build folder and share the compiler cache
     env = dict(os.environ, PLM_BUILD="build")
-    env.setdefault("CCACHE_DIR", str(ROOT / os.environ.get("PLM_BUILD", "build") / "ccache"))
+    env.pop("PLM_RESULTS", None)
+    env.setdefault("CCACHE_DIR", str(MAIN_BUILD / "ccache"))
     return env
 
 
@@ -246,7 +250,7 @@ def run_copy(copy, jobs, timeout):
     # Run the test runner inside the copy, killing its process group at the wall-clock limit
     # A copy takes the main run's testbench where its sources match, which spares the baseline
     # every build.
-    prebuilt = ROOT / os.environ.get("PLM_BUILD", "build") / "test" / "_build"
+    prebuilt = MAIN_BUILD / "test" / "_build"
     command = [sys.executable, "dv/run_tests.py", "--jobs", str(jobs), "--timeout", str(timeout),
                "--prebuilt", str(prebuilt)]
     log = copy / "mutant_run.log"
@@ -325,8 +329,9 @@ def stimulus_paths(entries, tests):
 
 def take_stimulus(source, copy, paths):
     # Copy the stimulus of the baseline run, because the setup tests read no RTL
+    # The source is the build folder of the baseline copy or of the main run.
     for path in paths:
-        origin = source / path
+        origin = source / path[len("build/"):]
         target = copy / path
         target.parent.mkdir(parents=True, exist_ok=True)
         if origin.is_dir():
@@ -345,29 +350,57 @@ def tidy(copy):
             shutil.rmtree(folder, ignore_errors=True)
 
 
+def main_run_results():
+    # Read the verdicts that the calling test run has reached so far on these sources
+    # dv/run_tests.py names its results file only to the commands it starts, so a file left by
+    # an earlier run is never taken for the current sources.
+    path = os.environ.get("PLM_RESULTS")
+    if not path:
+        return {}
+    try:
+        return json.loads(pathlib.Path(path).read_text())
+    except (OSError, ValueError):
+        return {}
+
+
 def run_baseline(rows, entries, options):
     # Run each needed test sequence once on unchanged sources
     sequences = {}
     for row in rows:
         sequences.setdefault(row["test"], row["tests"])
+
+    # Take the sequences that the calling test run has already passed
+    # Their stimulus is then copied from its build folder.
+    main_results = main_run_results()
+    passed = {}
+    sources = {}
+    for key, tests in sequences.items():
+        if all(main_results.get(test) == "PASS" for test in tests):
+            passed[key] = True
+            sources[key] = MAIN_BUILD
+            say(f"baseline: {key} passed in the calling test run")
+    remaining = {key: tests for key, tests in sequences.items() if key not in passed}
+    if not remaining:
+        return passed, sources
+
     copy = BUILD / "baseline"
-    say(f"baseline: {len(sequences)} test sequences on unchanged sources")
+    say(f"baseline: {len(remaining)} test sequences on unchanged sources")
     copy_repository(copy)
-    groups = {f"baseline_{index:02d}": tests for index, tests in enumerate(sequences.values())}
+    groups = {f"baseline_{index:02d}": tests for index, tests in enumerate(remaining.values())}
     write_lists(copy, groups, entries)
     rounds = -(-len(groups) // options.jobs)
     timed_out, results, _ = run_copy(copy, options.jobs, options.timeout * rounds)
-    passed = {}
-    for key, tests in sequences.items():
+    for key, tests in remaining.items():
         good = not timed_out and all(results.get(test, ("MISSING",))[0] == "PASS" for test in tests)
         passed[key] = good
+        sources[key] = copy / "build"
         say(f"baseline: {key} {'passes' if good else 'FAILS'}")
     if not options.keep:
         tidy(copy)
-    return passed
+    return passed, sources
 
 
-def run_mutant(row, entries, options, baseline, equivalent):
+def run_mutant(row, entries, options, baseline, stimulus_sources, equivalent):
     start = time.time()
     ident = row["id"]
     copy = BUILD / ident
@@ -387,7 +420,7 @@ def run_mutant(row, entries, options, baseline, equivalent):
     tests = row["tests"]
     setup = tests[:-1]
     if baseline is not None and setup:
-        if not take_stimulus(BUILD / "baseline", copy, stimulus_paths(entries, setup)):
+        if not take_stimulus(stimulus_sources[row["test"]], copy, stimulus_paths(entries, setup)):
             return "UNDECIDED", "stimulus of the baseline run is missing", diff
         tests = tests[-1:]
     write_lists(copy, {"mutant": tests}, entries)
@@ -462,15 +495,17 @@ def main():
     say(f"mutants: {len(selected)} of {len(rows)} selected, {mode}")
 
     baseline = None
+    stimulus_sources = {}
     if not options.dry_run and not options.no_baseline:
-        baseline = run_baseline([row for row in selected if row["id"] not in equivalent],
-                                entries, options)
+        baseline, stimulus_sources = run_baseline(
+            [row for row in selected if row["id"] not in equivalent], entries, options)
 
     # Run the mutants side by side
     verdicts = {}
     jobs = 1 if options.dry_run else options.jobs
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_mutant, row, entries, options, baseline, equivalent): row
+        futures = {pool.submit(run_mutant, row, entries, options, baseline, stimulus_sources,
+                               equivalent): row
                    for row in selected}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]

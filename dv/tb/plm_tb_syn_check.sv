@@ -125,9 +125,18 @@ module plm_tb_syn_check
     end
   end
 
+  // Copy the window memory word by word in a loop
+  // A whole-array copy, and a nonblocking one above all, is unrolled into statements for every
+  // word of the 32 banks, which was a quarter of the top-level testbench's C++. The blocking copy
+  // reads the words before the edge's writes, as the nonblocking one did, and wm_image is read
+  // only at the next edge.
   for (genvar bank = 0; bank < WmBanks; bank++) begin : g_wm_tap
-    always_ff @(posedge clk_i) begin
-      if (snapshot) wm_image[bank] <= u_window_mem.gen_bank[bank].u_bank.u_ram.mem_q;
+    always @(posedge clk_i) begin
+      if (snapshot) begin
+        for (int address = 0; address < WmDepth; address++) begin
+          wm_image[bank][address] = u_window_mem.gen_bank[bank].u_bank.u_ram.mem_q[address];
+        end
+      end
     end
   end
 
