@@ -67,7 +67,8 @@ calls the test command below.
 A single test runs with `python3 dv/run_tests.py <name>`. Its logs and trace
 stay in `build/test/<name>/`, and `PLM_BUILD=<folder>` moves them. The runner
 builds each testbench once, runs the longest work first and uses the cores
-that the process may run on. Simulations start from random register values,
+that the process may run on. The mutant run starts after the tests that judge
+the mutants and takes their verdicts and stimulus as its baseline. Simulations start from random register values,
 with a seed taken from the test's name. A failing test listed with its reason
 in `dv/lists/known_failures.txt` is reported but does not fail the run.
 
@@ -106,7 +107,7 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | Steady 200 Gb/s client held off | never | never | `tx_steady_200g` |
 | Setup slack at the slow corner after synthesis, per unit, 450 MHz | no negative slack | +327.7 ps (`plm_tx_framer`) to +1,260 ps (`plm_syndrome_engine`) over fourteen units, among them the rebuilt store (+494.1 ps, 351,899 cells), its bank (+789.6 ps), the router (+626.9 ps), the window memory (+684.7 ps) and its bank (+727.9 ps); no wires; decode loop, receive core and top not measured | `make synth`, table in `syn/README.rst` |
 | Planted faults caught | 30, at most two waived | 27 of 30 killed, m036 proved equivalent by eqy, m011 and m034 survive and are waived; the six rows of the rebuilt decode loop were drawn again on the new RTL | `make test` (`mutants`) |
-| `.ci/run` time, clean clone | about 10 minutes on this machine, 45 minutes on two cores | 21 minutes on 8 cores with an empty HOME and compiler cache on a machine loaded by a synthesis run, 152 passed, 0 failed, 9 known failures; 84 CPU-minutes of builds, tests and checks (`elab` 6 minutes, `mutants` 6 minutes), so at least 42 minutes on two cores (estimated, not run under `taskset -c 0,1`) | `bash .ci/run`, CPU totals from `dv/run_tests.py` |
+| `.ci/run` time, clean clone | about 10 minutes on this machine, 45 minutes on two cores | 39 minutes 24 s under `taskset -c 0,1` with an empty HOME and compiler cache, on a machine shared with other builds and synthesis runs; 162 passed, 0 failed, 9 known failures; 74 CPU-minutes (builds 30, `mutants` 20, `elab` 5, `lint` 1, other tests 17). Measured before the mutant baseline took the run's own verdicts; the 8-core time was not measured again | `bash .ci/run` under `taskset -c 0,1`, CPU totals from `dv/run_tests.py` |
 
 ## Known issues
 
@@ -117,10 +118,10 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | Hold slack before placement is slightly negative in two unit runs | `plm_corr_router` has -1.6 ps from a flop to the write data of its input FIFO macros and `plm_wm_bank` -1.1 ps from `arrive_addr_i` to the macro address (a 30 ps minimum input delay). Both need the flow's hold repair at placement, which has not been run |
 | The netlist test does not show that the RAM macros must hold their output between reads | The transmit framer's netlist also passed a short run with macro models that drive X while not reading, and no run reads and writes one macro address at the same edge, so the read-old-word rule is not exercised. Only `plm_bch_dec` and `plm_tx_framer` have a netlist test |
 | The elab checks are shown at full size only for a loop | A loop planted across two deframer modules made `make elab` fail. Planted latch, undriven and multiply driven cases were shown to fail only on a small design, because the full-size runs ran out of memory on the loaded machine |
-| `make elab` takes 6 minutes and 8.0 GB | Measured alone on a loaded machine (411 CPU-seconds, against 1,317 and 11.7 GB before the decoders were split off). The top is read with the eight component decoders as black boxes, each decoder width (`TAG_W`) is read and checked on its own, and its port list takes the decoders' place in the whole-design checks. A decoder run also rejects any combinational path from an input to an output, so a loop cannot pass through a decoder, and every decoder input must be connected to a defined value. A planted open `enable_i` and a planted combinational `valid_o` each made the run fail on the decode loop. The memory still needs the shared lock for heavy jobs |
+| `make elab` takes 5 minutes and 8.0 GB | In the two-core CI run it took 282 s and 321 CPU-seconds, with the two decoder widths read side by side (1,317 CPU-seconds and 11.7 GB before the decoders were split off). The top is read with the eight component decoders as black boxes, each decoder width (`TAG_W`) is read and checked on its own, and its port list takes the decoders' place in the whole-design checks. A decoder run also rejects any combinational path from an input to an output, so a loop cannot pass through a decoder, and every decoder input must be connected to a defined value. A planted open `enable_i` and a planted combinational `valid_o` each made the run fail on the decode loop. The memory still needs the shared lock for heavy jobs |
 | The transmit frame count never reaches its wrap in a test | The count starts at 0 after every reset and a switch target is at most 1,023 frames ahead. The receive side is tested through the wrap with generated lines (`rx_wrap_switch`, `rx_wrap_switch_zero`) |
 | Coverage and formal targets are not in CI | They follow now that every feature runs at the top level |
-| `.ci/run` is not shown within either time target | It needs 84 CPU-minutes, so two cores take at least 42 minutes if every core stays busy, which the builds at the start do not allow, and 8 cores took 21 minutes on a loaded machine. It was not timed under `taskset -c 0,1`. The Verilator builds dominate. Of the decode-loop bench's generated C++, most is per-instance code of the 32 `plm_syn_bank` copies. Hierarchical verilation would build that bank once, but the decode-loop testbench reads signals inside the banks, which a hierarchical block does not allow, so those reads must move to ports or bound checkers first |
+| `.ci/run` is close to its two-core limit, and the 8-core aim is not shown | It took 39 minutes on two cores against 45. The largest items are the top-level testbench build (892 CPU-seconds) and the mutant runs (1,223). Most of the remaining testbench C++ is per-instance code of the 32 window-memory banks and the 32 store banks. Building `plm_syn_bank` as a hierarchical Verilator block saved no time in the receive-core build and 9 % in the decode-loop build, so it is not used. `plm_wm_bank` cannot be built that way while `plm_window_mem` and the testbenches read signals inside it. The 10-minute aim on 8 cores was not measured after these changes (the last 8-core run took 21 minutes on a loaded machine) |
 | Mutants m011 and m034 are waived | m011 removes a check that the syndrome check stage repeats, and m034 turns off a router assertion that reads only decoder outputs. Both equivalences are argued in `dv/mutants/waivers.txt`, not proved with eqy. m036 is proved equivalent by eqy in every mutant run |
 | Corrected-bit counters at the top level are compared with the model only at snapshots in quiet stretches | Increments that land in the cycle of a snapshot or clear cannot be aimed at from the ports |
 | Counter saturation and `CNT_SATURATED` are not reached at the top level | Traffic cannot reach 2^32 in a test; the register file's unit test covers them |
