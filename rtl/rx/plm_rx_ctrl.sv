@@ -37,19 +37,27 @@ module plm_rx_ctrl
 
   // Advance the block and pair rings at every boundary
   slot_t head_q;
+  slot_t head_d;
   pair_t forming_q;
+  pair_t forming_d;
   logic [PLM_RX_STAMP_W-1:0] sequence_q;
   plm_rx_block_t [PLM_BLOCK_SLOTS-1:0] blocks_q;
+  plm_rx_block_t [PLM_BLOCK_SLOTS-1:0] blocks_d;
+  plm_rx_pair_t [PLM_PAIR_SLOTS-1:0] pairs_q;
+  plm_rx_pair_t [PLM_PAIR_SLOTS-1:0] pairs_d;
+
+  assign head_d = start ? head_q + 1'b1 : head_q;
+  assign forming_d = !start ? forming_q : (forming_q == LastPair) ? '0 : forming_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
       forming_q <= '0;
       sequence_q <= '0;
-    end else if (start) begin
-      head_q <= head_q + 1'b1;
-      forming_q <= (forming_q == LastPair) ? '0 : forming_q + 1'b1;
-      sequence_q <= sequence_q + 1'b1;
+    end else begin
+      head_q <= head_d;
+      forming_q <= forming_d;
+      if (start) sequence_q <= sequence_q + 1'b1;
     end
   end
 
@@ -65,48 +73,65 @@ module plm_rx_ctrl
   end
 
   // Record the arriving block
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      blocks_q <= '0;
-    end else if (start) begin
+  always_comb begin
+    blocks_d = blocks_q;
+    if (start) begin
       for (int slot = 0; slot < PLM_BLOCK_SLOTS; slot++) begin
-        if (flush_q && blocks_q[slot].valid) blocks_q[slot].marked <= 1'b1;
+        if (flush_q && blocks_q[slot].valid) blocks_d[slot].marked = 1'b1;
       end
-      blocks_q[head_q+1'b1].valid <= 1'b1;
-      blocks_q[head_q+1'b1].marked <= info_i.marked;
-      blocks_q[head_q+1'b1].code <= info_i.code;
-      blocks_q[head_q+1'b1].frame_count <= info_i.frame_count;
-      blocks_q[head_q+1'b1].stamp <= sequence_q;
-      blocks_q[head_q+1'b1].bit_offset <= info_i.bit_offset;
+      blocks_d[head_q+1'b1].valid = 1'b1;
+      blocks_d[head_q+1'b1].marked = info_i.marked;
+      blocks_d[head_q+1'b1].code = info_i.code;
+      blocks_d[head_q+1'b1].frame_count = info_i.frame_count;
+      blocks_d[head_q+1'b1].stamp = sequence_q;
+      blocks_d[head_q+1'b1].bit_offset = info_i.bit_offset;
     end
   end
 
-  assign head_o = head_q;
-  assign blocks_o = blocks_q;
-  assign forming_pair_o = forming_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) blocks_q <= '0;
+    else blocks_q <= blocks_d;
+  end
 
   // Map every pair slot to its two blocks
   // The older block of the draining pair has left the block ring, and its slot holds the
   // arriving block, so that pair is reported invalid and skipped.
-  always_comb begin
+  function automatic plm_rx_pair_t [PLM_PAIR_SLOTS-1:0] pair_table(
+      input pair_t forming, input slot_t head, input plm_rx_block_t [PLM_BLOCK_SLOTS-1:0] blocks);
     pair_t age;
     slot_t newer;
     slot_t older;
     logic  draining;
     for (int pair = 0; pair < PLM_PAIR_SLOTS; pair++) begin
-      age = (forming_q >= pair_t'(pair)) ? forming_q - pair_t'(pair) :
-          forming_q + pair_t'(PLM_PAIR_SLOTS) - pair_t'(pair);
+      age = (forming >= pair_t'(pair)) ? forming - pair_t'(pair) :
+          forming + pair_t'(PLM_PAIR_SLOTS) - pair_t'(pair);
       draining = age == DrainingAge;
-      newer = head_q - slot_t'(age);
+      newer = head - slot_t'(age);
       older = newer - 1'b1;
-      pairs_o[pair].valid = blocks_q[newer].valid && !draining;
-      pairs_o[pair].skip = !blocks_q[older].valid || blocks_q[older].marked ||
-          blocks_q[newer].marked || draining;
-      pairs_o[pair].code = blocks_q[newer].code;
-      pairs_o[pair].older = older;
-      pairs_o[pair].newer = newer;
+      pair_table[pair].valid = blocks[newer].valid && !draining;
+      pair_table[pair].skip = !blocks[older].valid || blocks[older].marked ||
+          blocks[newer].marked || draining;
+      pair_table[pair].code = blocks[newer].code;
+      pair_table[pair].older = older;
+      pair_table[pair].newer = newer;
     end
+  endfunction
+
+  // Register the pair table from the next ring state
+  // The table then reaches the decode loop from flops in the cycle the rings step, as it
+  // would if formed from the rings, and its ring search stays out of the scheduler's paths.
+  assign pairs_d = pair_table(forming_d, head_d, blocks_d);
+  localparam plm_rx_pair_t [PLM_PAIR_SLOTS-1:0] PairsReset = pair_table('0, '0, '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pairs_q <= PairsReset;
+    else pairs_q <= pairs_d;
   end
+
+  assign head_o = head_q;
+  assign blocks_o = blocks_q;
+  assign forming_pair_o = forming_q;
+  assign pairs_o = pairs_q;
 
   // Report status and events to the register file
   plm_rx_stat_t stat_q;
@@ -146,6 +171,8 @@ module plm_rx_ctrl
   `PLM_ASSERT(SlipWhileLocked, clk_i, rst_ni, slip_i |-> locked_i)
   `PLM_ASSERT(NoStartAtLoss, clk_i, rst_ni, !(start && loss))
   `PLM_ASSERT(NoStartAtSlip, clk_i, rst_ni, !(start && slip_i))
+  `PLM_ASSERT(PairTableFollowsRings, clk_i, rst_ni, pairs_q == pair_table(forming_q, head_q,
+                                                                          blocks_q))
   `PLM_ASSERT_INIT(RingsMatchWindow,
                    PLM_BLOCK_SLOTS == PLM_WIN_PAIRS + 3 && PLM_PAIR_SLOTS == PLM_WIN_PAIRS + 3)
 
