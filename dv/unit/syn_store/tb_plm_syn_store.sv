@@ -261,6 +261,24 @@ module tb_plm_syn_store;
   endfunction
 
   // Present the write-back of a group, a delta of zero lanes is left out
+  // Build the write-back of one lane with every other lane idle
+  function automatic tb_group lane_group(int unsigned slot, int unsigned group, int unsigned lane,
+                                         logic merged);
+    tb_group item;
+    item = new();
+    item.slot = slot;
+    item.group = group;
+    item.lane_valid = '0;
+    item.plain = '0;
+    for (int unsigned index = 0; index < Lanes; index++) begin
+      item.value[index] = '0;
+      item.delta[index] = '0;
+    end
+    item.lane_valid[lane] = 1'b1;
+    item.plain[lane] = !merged;
+    return item;
+  endfunction
+
   function automatic void present_writeback(tb_group item);
     writeback.valid = 1'b1;
     writeback.slot = plm_pair_slot_t'(item.slot);
@@ -637,17 +655,7 @@ module tb_plm_syn_store;
                                  int unsigned lane, plm_syn_t value, logic merged,
                                  logic [PLM_M-1:0] s7);
     tb_group item;
-    item = new();
-    item.slot = slot;
-    item.group = group;
-    item.lane_valid = '0;
-    item.plain = '0;
-    for (int unsigned index = 0; index < Lanes; index++) begin
-      item.value[index] = '0;
-      item.delta[index] = '0;
-    end
-    item.lane_valid[lane] = 1'b1;
-    item.plain[lane] = !merged;
+    item = lane_group(slot, group, lane, merged);
     item.delta[lane] = value;
     item.delta[lane].s7 = s7;
     item.value[lane] = merged ? item.delta[lane] : value ^ item.delta[lane];
@@ -1290,17 +1298,7 @@ module tb_plm_syn_store;
     // Add the correction while the entry still waits
     // No read goes beside it, since an issue read in every cycle would keep an addition out of the
     // bank pipeline, which the decode loop never does.
-    item = new();
-    item.slot = 3;
-    item.group = group;
-    item.lane_valid = '0;
-    item.plain = '0;
-    for (int unsigned index = 0; index < Lanes; index++) begin
-      item.value[index] = '0;
-      item.delta[index] = '0;
-    end
-    item.lane_valid[lane] = 1'b1;
-    item.plain[lane] = !merged;
+    item = lane_group(3, group, lane, merged);
     item.delta[lane] = value;
     item.value[lane] = merged ? value : '0;
     present_writeback(item);

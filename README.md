@@ -32,26 +32,29 @@ software is [sw/include/plm_fec_regs.h](sw/include/plm_fec_regs.h).
 
 | Feature | State |
 |---|---|
-| Client intake FIFO of 512 words, data-first fill, count in the next frame's overhead | built, tested at the top level |
-| Alignment word and three CRC-16 frame-field copies | built, tested at the top level |
-| Staircase encoder for both codes, gearbox to a continuous line | built, tested at unit and top level |
-| Two-write code switch with countdown, refusal of writes while pending | built, tested at the top level, both directions |
-| Receive side of a code switch: schedule, announcement, override, mixed pair | built, tested at the top level under random errors, with forged and destroyed header copies and through the frame-count wrap |
-| Receive framer: search at 512 offsets, lock, loss, slip, relock | built, tested at the top level with a channel that drops, inserts and flips bits |
-| Window flush at a slip or loss, delivery of the block in progress at a loss | built, tested at the top level |
-| Syndrome engine, window memory with narrow flip FIFOs per bank | built, tested at unit and top level |
-| Eight closed-form component decoders, syndrome store with update FIFOs, credit-issued scheduler, pipelined router | built, tested at unit and top level; the decode loop holds no shared enable |
-| Deframer with bad-block flag, untrusted count and own-code check | built, tested at the top level, also with lines built to trip each rule |
-| Constant latency in valid line words on a line with any gaps | built, tested at the top level |
-| `TX_INJECT` one-shot bit flip | built, tested end to end through the far-end receiver and its counters |
-| Register file, interrupts, saturating counters with snapshot, soft resets | built, tested at unit and top level (saturation at unit level only) |
+| Client intake FIFO of 512 words, data-first fill, count in the next frame's overhead | built, tested at the top level (`top_tx` list) |
+| Alignment word and three CRC-16 frame-field copies | built, tested at the top level (`top_tx` and `top_rx` lists) |
+| Staircase encoder for both codes, gearbox to a continuous line | built, tested at unit and top level (`stair_encoder` and `top_tx` lists) |
+| Two-write code switch with countdown, refusal of writes while pending | built, tested at the top level in both directions (`tx_switch_*`, `tx_refuse`) |
+| Receive side of a code switch: schedule, announcement, override, mixed pair | built, tested at the top level under random errors, with forged and destroyed header copies and through the frame-count wrap (`rx_switch_*`, `rx_forge_*`, `rx_wrap_*`) |
+| Receive framer: search at 512 offsets, lock, loss, slip, relock | built, tested at unit level and at the top level with a channel that drops, inserts and flips bits (`rx_framer` list, `rx_slip_*`, `rx_loss_relock`, `rx_false_frame`) |
+| Window flush at a slip or loss, delivery of the block in progress at a loss | built, tested at the top level (`ctrl_slip_mid_pass_*`, `ctrl_loss_mid_pass_*`, `rx_loss_relock`) |
+| Syndrome engine, window memory with narrow flip FIFOs per bank | built, tested at unit and top level (`syndrome_engine`, `window_mem`, `rx_core` and `top_rx` lists) |
+| Eight closed-form component decoders, syndrome store with update FIFOs, credit-issued scheduler, pipelined router | built, tested at unit and top level (`bch_dec`, `syn_store`, `corr_router`, `rx_decode`, `rx_core` and `top_rx` lists). The decode loop holds no shared enable |
+| Deframer with bad-block flag, untrusted count and own-code check | built, tested at the top level, also with lines built to trip each rule (`rx_count_untrusted`, `rx_own_code`) |
+| Constant latency in valid line words on a line with any gaps | built, tested at the top level (`rx_gaps_*`) |
+| `TX_INJECT` one-shot bit flip | built, tested end to end through the far-end receiver and its counters (`tx_inject`, `ctrl_inject_*`) |
+| Register file, interrupts, saturating counters with snapshot, soft resets | built, tested at unit and top level (`regfile` and `top_ctrl` lists, saturation at unit level only) |
 
 ## Using it
 
-You need Verilator 5, slang, Yosys with `read_slang`, and Python 3 with NumPy
-and galois (`make setup` installs the Python packages). CI runs `bash .ci/run`,
-which installs what it needs (also ccache, which only saves time) and then
-calls the test command below.
+You need Verilator 5, slang, Yosys with `read_slang`, eqy (the mutant run
+proves one mutant equivalent with it), and Python 3 with NumPy and galois
+(`make setup` installs the Python packages). CI runs `bash .ci/run`, which
+installs the Python packages, Verilator, Yosys and make from Debian where they
+are missing, and ccache, which only saves time. It stops with a failure when
+slang or eqy is missing, because Debian has neither. It then calls the test
+command below.
 
 | Command | What it does |
 |---|---|
@@ -113,12 +116,12 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 
 | Item | Reason |
 |---|---|
-| Dense corrections on one store bank skip groups (`rx_decode_dense_skip`, `_eight`, `_two_banks`, `_split`, `rx_decode_deadline_four`, and the four older `rx_decode_deadline_*` cases, all in `dv/lists/known_failures.txt`) | A dense group corrects t bits in each of its eight codewords, all crossing into one store bank, so it sends 15 updates to that bank (30 when half of the bits lie in the column part). They take 5 (10) router cycles at 3 writes a cycle, and the bank applies one update a cycle. The five named first passed with the previous store, whose merging pool of 32 entries a bank took 8 writes a cycle, so they are regressions against the rule that a test that has passed keeps passing. Two bank designs were run: the plain FIFO of 16 entries (11, 30, 30, 124 and 12 groups skipped in the five) and a FIFO that merges a write into a queued entry of its key (7, 30, 29, 124 and 8). Merging hardly helps, because the room mark of 9 lets only 7 entries queue before the router holds, while each dense group names 15 to 30 entries. Absorbing them needs about 24 to 40 entries a bank and more than 3 writes a cycle, the size of the previous store that missed 450 MHz and above the store budget of 400,000 cells (351,899 now), so the merging FIFO was not kept. The data stays correct: every pass of these tests equals the model run over the groups it issued. Random errors at the target rates skip no group |
+| Dense corrections on one store bank skip groups (`rx_decode_dense_skip`, `_eight`, `_two_banks`, `_split`, `rx_decode_deadline_four`, and the four older `rx_decode_deadline_*` cases, all in `dv/lists/known_failures.txt`) | A dense group corrects t bits in each of its eight codewords, all crossing into one store bank, so it sends 15 updates to that bank, or 30 when half of the bits lie in the column part. The bank applies one update a cycle and its room mark of 9 lets only 7 entries queue, so the router holds and the deadline skips 11, 30, 30, 124 and 12 groups in the five cases named first. Those five passed with the previous store, whose merging pool of 32 entries a bank missed 450 MHz, so they are regressions. A merging FIFO was also run and skipped nearly as many groups (`doc/design_review.rst`, row D6). The data stays correct, because every pass of these tests equals the model run over the groups it issued. Random errors at the target rates skip no group |
 | The decode loop, receive core and whole top have no synthesis figure | Their runs had not finished when these figures were taken. The router now synthesizes in 23 minutes (249,987 cells) |
 | Hold slack before placement is slightly negative in two unit runs | `plm_corr_router` has -1.6 ps from a flop to the write data of its input FIFO macros and `plm_wm_bank` -1.1 ps from `arrive_addr_i` to the macro address (a 30 ps minimum input delay). Both need the flow's hold repair at placement, which has not been run |
 | The netlist test does not show that the RAM macros must hold their output between reads | The transmit framer's netlist also passed a short run with macro models that drive X while not reading, and no run reads and writes one macro address at the same edge, so the read-old-word rule is not exercised. Only `plm_bch_dec` and `plm_tx_framer` have a netlist test |
-| The elab checks are shown at full size only for a loop | A loop planted across two deframer modules made `make elab` fail. Planted latch, undriven and multiply driven cases were shown to fail only on a small design, because the full-size runs ran out of memory on the loaded machine |
-| `make elab` takes 5 minutes and 8.0 GB | In the two-core CI run it took 282 s and 321 CPU-seconds, with the two decoder widths read side by side (1,317 CPU-seconds and 11.7 GB before the decoders were split off). The top is read with the eight component decoders as black boxes, each decoder width (`TAG_W`) is read and checked on its own, and its port list takes the decoders' place in the whole-design checks. A decoder run also rejects any combinational path from an input to an output, so a loop cannot pass through a decoder, and every decoder input must be connected to a defined value. A planted open `enable_i` and a planted combinational `valid_o` each made the run fail on the decode loop. The memory still needs the shared lock for heavy jobs |
+| The elab checks are shown at full size only for a loop | A loop planted across two deframer modules made `make elab` fail. Planted latch, undriven and multiply driven cases have not been run at full size, because those runs ran out of memory |
+| `make elab` takes about 5 minutes | In the two-core CI run it took 282 s and 321 CPU-seconds, with the two decoder widths read side by side (1,317 CPU-seconds and 11.7 GB before the decoders were split off). The top is read with the eight component decoders as black boxes, each decoder width (`TAG_W`) is read and checked on its own, and its port list takes the decoders' place in the whole-design checks. A decoder run also rejects any combinational path from an input to an output, so a loop cannot pass through a decoder, and every decoder input must be connected to a defined value. A planted open `enable_i` and a planted combinational `valid_o` each made the run fail on the decode loop |
 | The transmit frame count never reaches its wrap in a test | The count starts at 0 after every reset and a switch target is at most 1,023 frames ahead. The receive side is tested through the wrap with generated lines (`rx_wrap_switch`, `rx_wrap_switch_zero`) |
 | Coverage and formal targets are not in CI | They follow now that every feature runs at the top level |
 | `.ci/run` is close to its two-core limit, and the 8-core aim is not shown | It took 39 minutes on two cores against 45. The largest items are the top-level testbench build (892 CPU-seconds) and the mutant runs (1,223). Most of the remaining testbench C++ is per-instance code of the 32 window-memory banks and the 32 store banks. Building `plm_syn_bank` as a hierarchical Verilator block saved no time in the receive-core build and 9 % in the decode-loop build, so it is not used. `plm_wm_bank` cannot be built that way while `plm_window_mem` and the testbenches read signals inside it. The 10-minute aim on 8 cores was not measured after these changes (the last 8-core run took 21 minutes on a loaded machine) |
@@ -126,6 +129,6 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | Corrected-bit counters at the top level are compared with the model only at snapshots in quiet stretches | Increments that land in the cycle of a snapshot or clear cannot be aimed at from the ports |
 | Counter saturation and `CNT_SATURATED` are not reached at the top level | Traffic cannot reach 2^32 in a test; the register file's unit test covers them |
 | Set-versus-clear order of the receive interrupt sources is not tested at the top level | Their set edge is not fixed by the specification, so it cannot be aimed at |
-| The stored-syndrome checker waits for slots with queued flips instead of accounting for them | Pairs whose blocks are not settled are checked at a later boundary; none waited in the runs so far |
+| The stored-syndrome checker waits for slots with queued flips instead of accounting for them | Pairs whose blocks are not settled are checked at a later boundary. Each run prints how many waited (`deferred`) |
 | The Murphi models are cut down | The decode pipeline model has two banks, two codewords a pair in groups of one, two window pairs in a five-slot ring and one write a bank a cycle, and leaves out the window memory FIFOs, merging inside a group, the store bank's arrival and write-back registers and the issue deadline. The code switch model uses countdowns of 2 and 3 frames and a frame count modulo 8 (`model/README.rst`) |
 | The decoder's unit test takes more than a minute on first run | Vector generation with galois and the Verilator build dominate |
