@@ -1,12 +1,10 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only
-the requirements and the plan, and a second set of cases was raised later
-against the plan and the requirements. Each row gives the failing case, its
-severity, the change made, and the test or run that covers it. "Not yet
-covered" means that the unit concerned is not built, so the rule stands in
-:doc:`interface` and in the test plan but nothing has exercised it.
+The tables below record the failing cases found in the design of Palmira-FEC,
+each with its severity, the change made and the test or run that covers it.
+Rows whose fix belonged to the previous decode loop are kept, and each names
+the row of the rebuild that replaced it.
 
 First review
 ------------
@@ -67,11 +65,12 @@ First review
      - A 512-bit burst in one row sends about 80 flips to two banks while the
        queue is full and 20 cycles of groups are in flight.
      - serious
-     - Flips to a queued address merge into its 240-bit mask. A queue that
-       cannot take an entry freezes the decoder and router through one shared
-       enable.
-     - Decode pipeline model (``make model``), ``rx_decode_directed`` (512-bit
-       burst), ``window_mem_mixed`` (flip bursts into one half-row and one bank)
+     - Previous loop. Flips to a queued address merged into its 240-bit mask,
+       and a queue that could not take an entry froze the decoder and router
+       through one shared enable. Replaced by D2. The flip FIFOs are plain,
+       and a bank short of room holds only the router.
+     - ``rx_decode_directed`` (512-bit burst), ``window_mem_mixed`` (flip
+       bursts into one half-row and one bank)
    * - R7
      - A one-bit slip at a word boundary makes a 449- or 451-word block, which
        either loses half-rows of a delivered block or shifts later blocks by a
@@ -116,11 +115,13 @@ Second review
        entries of bank 0 at once, and write-back meets issue in the same banks
        after 20 cycles.
      - serious
-     - Each bank queues its crossing updates. An issue read takes every queued
-       update of its own entry, so the next pair waits only for the decoder
-       and router to empty. The own write-back is a plain write, and a router
-       that cannot hand over its updates freezes the loop. The protocol was
-       model-checked before its RTL was written.
+     - Previous loop. Each bank queued its crossing updates, and an issue
+       read took every queued update of its own entry, so the next pair
+       waited only for the decoder and router to empty. The own write-back was
+       a plain write, and a router that could not hand over its updates froze
+       the loop. Replaced by D1 and D2. Queued updates now stay in place, a
+       merged lane is written back by read-modify-write, and a bank short of
+       room holds only the router.
      - Decode pipeline model (``make model``), ``rx_decode_t4`` (no group
        skipped at 3.0e-3 with five passes)
    * - S2
@@ -167,8 +168,7 @@ Second review
 Code review
 -----------
 
-A later review read the landed receive path, its testbench and the README.
-Each row gives the finding, the change and what covers it.
+A later review read the receive path, its testbench and the README.
 
 .. list-table::
    :header-rows: 1
@@ -188,10 +188,10 @@ Each row gives the finding, the change and what covers it.
        and compares them with the store.
      - ``plm_tb_syn_check`` in every top-level test (125 pairs compared in
        ``rx_t4_ber``, 165 across the mixed pairs of ``rx_switch_t3_t4``) and in
-       ``make test-long`` (2,060 pairs in each long run, measured before the
-       receive changes). With the store pipeline's write bypass removed in a
-       copy of the RTL (a deliberate test fault), it stopped ``rx_t4_ber`` at
-       boundary 6 on two codewords of pair slot 3
+       ``make test-long`` (2,060 pairs in each of ``rx_long_t3`` and
+       ``rx_long_t4``). With the store pipeline's write bypass removed in a
+       one-off copy of the RTL, not kept in the repository, it stopped
+       ``rx_t4_ber`` at boundary 6 on two codewords of pair slot 3
    * - C2
      - With long gaps on the receive line, a pass could flip row 0 of B(m-6)
        before the deframer read its count, so the count depended on the gaps.
@@ -214,14 +214,18 @@ Each row gives the finding, the change and what covers it.
    * - C5
      - The longest T4 pass came within 23 cycles of skipping groups.
      - serious
-     - The router register holds 8 updates a bank and each store bank a
-       32-entry merging pool, so a dense group costs only the flip-lane steps
-       it needs anyway. A group with more than 8 half-rows of flips still
-       freezes on the 8 flip lanes (known issue).
-     - ``rx_decode_dense``, ``rx_decode_dense_skip``, ``rx_decode_dense_eight``,
-       ``rx_decode_dense_two_banks``, ``rx_decode_dense_split``;
-       ``rx_decode_inverted_rows`` and ``ctrl_rx_count_t4`` fail on the flip
-       lanes (known issue)
+     - Previous loop. The router register held 8 updates a bank and each
+       store bank a 32-entry merging pool, so a dense group cost only the
+       flip-lane steps it needed anyway. A group with more than 8 half-rows of
+       flips froze on the 8 flip lanes. Replaced by D2 and D6. The router
+       writes ``PLM_STORE_K`` updates a store bank a cycle into a plain FIFO,
+       and dense groups hold the router.
+     - ``rx_decode_dense`` passes. ``rx_decode_dense_skip``,
+       ``rx_decode_dense_eight``, ``rx_decode_dense_two_banks`` and
+       ``rx_decode_dense_split`` passed with the previous store and are known
+       failures now (D6). ``rx_decode_inverted_rows`` and
+       ``ctrl_rx_count_t4``, which failed on the flip lanes of the previous
+       loop, pass
    * - C6
      - The soft-reset nets were formed by gates in the top level, and the
        release of ``rst_ni`` was not specified.
@@ -287,8 +291,9 @@ three cases. Each planted fault in ``model/run.sh`` shows one of them.
 Store widening
 --------------
 
-The wider router register and store queue of finding C5 were reviewed from the
-plan of the change alone, before its tests ran.
+These cases were found in the wider router register and store queue of C5
+before their tests ran. The rebuild below replaced that store, and each row
+names the row that replaced it.
 
 .. list-table::
    :header-rows: 1
@@ -304,32 +309,39 @@ plan of the change alone, before its tests ran.
        pair j+1 in one bank overflows a 16-entry queue, freezes the loop for
        15 cycles and skips groups.
      - serious
-     - The queue holds 32 entries, so a 30-entry group is taken without a
-       freeze of the store.
-     - ``rx_decode_dense_split`` (0 groups skipped, 48 freeze cycles, all on
-       the flip lanes)
+     - Previous store. The queue held 32 entries, so a 30-entry group was
+       taken without a freeze of the store. Replaced by D6. The plain bank
+       FIFO of 16 entries holds the router instead.
+     - ``rx_decode_dense_split`` passed with the previous store without a
+       skipped group. It is a known failure now (D6)
    * - W2
-     - The plan's final drain used 16 cycles from issue to the router
-       register where the design has 20, and a queue that holds more updates
-       than the drain budget at the issue deadline lets a pass end after the
-       boundary.
+     - A final drain budgeted 16 cycles from issue to the router register,
+       where the design takes 20, and a queue that holds more updates than the
+       drain budget at the issue deadline lets a pass end after the boundary.
      - serious
-     - Partly fixed. The issue deadline uses 20 cycles and budgets 8 queued
-       updates a bank (``L + 8 + 3``). Split dense groups issued last leave up
-       to 30 updates in one bank and end the pass after the boundary even
-       with the last issue at cycle 380, because the hand-over steps of the
-       groups still in the decoders are not budgeted either (known issue).
-     - ``decode_pipeline.m`` for the bound; ``rx_decode_deadline_four``
-       passes, ``rx_decode_deadline_eight``, ``_two_banks``, ``_issue`` and
-       ``_t3`` fail on ``PassEmptyAtBoundary`` (listed known failures)
+     - Previous store, partly fixed. The issue deadline used 20 cycles and
+       budgeted 8 queued updates a bank (``L + 8 + 3``). Split dense groups
+       issued last left up to 30 updates in one bank and ended the pass after
+       the boundary even with the last issue at cycle 380, because the
+       hand-over steps of the groups still in the decoders were not budgeted
+       either. Replaced by D3 and D6. The deadline now adds the router
+       backlog, and holds after the last issue, which it cannot foresee, make
+       the next pass late.
+     - ``rx_decode_deadline_four`` passed with the previous store. It and
+       ``rx_decode_deadline_eight``, ``_two_banks``, ``_issue`` and ``_t3``
+       now skip groups and make the next pass late, for which
+       ``check_rx_decode.py`` fails them. All five are known failures (D6)
    * - W3
      - If the new head were picked from the entries valid before the cycle, an
        update appended in the cycle that the head leaves would never be served.
      - serious
-     - An empty queue keeps its head on the lowest free entry, which is where
-       the first appended update goes. An assertion requires a valid head in a
-       queue that is not empty.
-     - ``HeadHeldWhileQueued`` in every decode test
+     - Previous store. An empty queue kept its head on the lowest free entry,
+       which is where the first appended update went. Replaced by the plain
+       bank FIFO of D1 and D6, which appends at its write pointer and serves
+       at its read pointer.
+     - ``FifoHeadValidWhenFilled`` in ``plm_syn_bank``, which requires a
+       valid head in a FIFO that is not empty, in every test that contains
+       the store
 
 Decode-loop rebuild
 -------------------
@@ -337,11 +349,11 @@ Decode-loop rebuild
 The decode loop was rebuilt after synthesis showed that its shared enable, the
 store bank ready and the departing-pair summary missed 450 MHz, that the router
 crossbar did not finish mapping, and that the window memory's merging flip
-queues made it about 3 million cells. The change was reviewed against the
-requirements and the plan before its RTL was written, and its protocol was
-model-checked (``make model``) before the RTL. R5 and R6 above are replaced by
-this design: flips still stay queued across a boundary, but a full bank FIFO
-now holds only the router.
+queues made it about 3 million cells. Its protocol was model-checked
+(``make model``) before its RTL was written. R6, S1, C5 and W1 to W3 above
+describe the previous loop, and each names the row below that replaced it. The
+fix of R5 still holds. Flips stay queued across a boundary, and a bank FIFO
+short of room holds only the router.
 
 .. list-table::
    :header-rows: 1
@@ -401,7 +413,7 @@ now holds only the router.
        ``m`` decodes after the deframer has read the count, so an overhead
        correction made only in that pass comes too late.
      - minor
-     - Kept as planned. The model counts such reads, and none occurred in
+     - Not changed. The model counts such reads, and none occurred in
        421 blocks of each code at the target rates, so the count read stays
        where it is.
      - ``rx_long_overhead_t3``, ``rx_long_overhead_t4`` in ``make test-long``
@@ -413,7 +425,8 @@ now holds only the router.
        store took these cases without a skip.
      - minor
      - Not fixed. A FIFO that merges a write into a queued entry of its key was
-       run and skipped nearly as many groups, because the room mark leaves 7
+       tried in a one-off copy of the RTL, not kept in the repository, and
+       skipped nearly as many groups, because the room mark leaves 7
        entries for 15 to 30 keys. The store that would absorb them is above
        its cell budget. Skips are counted, and every pass still equals the
        model run over the groups it issued. Listed as a known issue.

@@ -4,10 +4,10 @@ Palmira-FEC interface specification
 Palmira-FEC frames a 200G client stream into staircase blocks, encodes them
 with one of two shortened BCH codes and sends them on a 512-bit line word at
 450 MHz. The receiver finds the frame, decodes a six-block window and hands
-the payload back to the client. This document states what you see at the
-ports and in the registers, and it is the reference for the testbench and the
-Python model in ``dv/model``. Every number that verification needs is given
-here once. The names in ``rtl/pkg/plm_pkg.sv`` carry the same values.
+the payload back to the client. Every number that verification needs is given
+here once. The constants named here carry the same values in
+``rtl/pkg/plm_pkg.sv`` and, for the decode loop, in
+``rtl/rx/plm_rx_decode_pkg.sv``.
 
 Ports
 -----
@@ -460,11 +460,11 @@ of a marked block is skipped.
 
 The component decoder is a bounded-distance decoder. For a T4 codeword it
 finds the error pattern of weight at most 4 whose S1, S3, S5 and S7 equal the
-codeword's syndromes; for a T3 codeword the pattern of weight at most 3 with
-equal S1, S3 and S5. S7 is ignored in T3, also when a codeword is tested for
-zero. If the pattern exists and all its positions lie in 0 to 959, the bits are
-inverted. Otherwise the codeword is left as it is and tried again in the next
-pass.
+codeword's syndromes. For a T3 codeword it finds the pattern of weight at
+most 3 with equal S1, S3 and S5. S7 is ignored in T3, also when a codeword is
+tested for zero. If the pattern exists and all its positions lie in 0 to 959,
+the bits are inverted. Otherwise the codeword is left as it is and tried again
+in the next pass.
 
 Two codewords of one pair share no bit, so decoding all codewords of a pair
 gives the same result in any order. An inverted bit also lies in one codeword
@@ -497,17 +497,18 @@ B(m), so no flip of that pass can change the count before it is read. Its first
 read waits until every group of the previous pass has left the router and the
 departing and draining pairs have been summarized (see `Delivery`_). The
 summaries are taken once no group in flight belongs to the draining pair, the
-departing pair or the pair after them, and neither summarized pair has a
-crossing update still queued. Only those three pairs change the two summarized
-pairs, so groups of a late pass that decode newer pairs do not delay the
-summaries. A pass
-whose first read waits for groups of the previous pass is a late pass and is
-counted in ``RX_CNT_LATE_PASSES``. Issue stops when the cycles left before a
-boundary that comes 449 cycles after this one no longer cover the drain of the
-groups already in flight. Groups not issued by then are skipped and counted in
-``RX_CNT_SKIPPED``. The rules were checked in a reduced model (``make model``)
-before the RTL was written. ``model/README.rst`` states what that model covers
-and what it leaves out.
+departing pair or the pair after them, and the slot counts of every store bank
+show no update, write-back or arrival of either summarized pair queued or in a
+bank pipeline. Only those three pairs change the two summarized pairs, so
+groups of a late pass that decode newer pairs do not delay the summaries. A
+pass whose first read waits for groups of the previous pass is a late pass and
+is counted in ``RX_CNT_LATE_PASSES``. Issue stops when the cycles left before
+a boundary that comes 449 cycles after this one no longer cover the drain of
+the groups already in flight. Groups not issued by then are skipped and
+counted in ``RX_CNT_SKIPPED``. The issue, pair interlock and capture rules were
+checked in a reduced model (``make model``) before the RTL was written. That
+model leaves out the issue deadline and ``RX_PASSES``, and ``model/README.rst``
+lists what else it leaves out.
 
 The bank FIFOs and the router's write ports were sized by simulation at the
 target rates (T3 at 2.0e-3 and T4 at 3.0e-3, five passes) so that extra router
