@@ -33,8 +33,8 @@ module plm_corr_router
   localparam int unsigned FlipK = PLM_ROUTE_K;
 
   // Use PLM_STORE_K of the write ports of each store bank
-  // At the target error rates a pass then needs at most three extra router cycles, against one
-  // with four ports, and the selection and delta logic of the fourth port are saved.
+  // A pass at the target error rates then needs at most five extra router cycles in the long
+  // runs (make test-long), and the selection and delta logic of the fourth port are saved.
   localparam int unsigned StoreK = PLM_STORE_K;
   localparam int unsigned FewestK = StoreK < FlipK ? StoreK : FlipK;
   localparam int unsigned MostK = StoreK > FlipK ? StoreK : FlipK;
