@@ -127,11 +127,20 @@ module plm_fec_top
       .cnt_inc_o      (cnt_inc)
   );
 
-  // Gate the client valid with the receive reset
+  // Gate the client valid from a flop of its own
   // When rx_reset powers up high, the combined reset never falls and the
   // receive flops clear only at the first clock edge, so the gate keeps the
-  // port low before that edge.
-  assign rx_client_tvalid_o = rx_client_tvalid && rx_rst_n;
+  // port low before that edge. The gate is not taken from the combined reset,
+  // because that net reaches every receive flop and would put its whole tree
+  // on the path to the port.
+  logic rx_valid_enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rx_valid_enable_q <= 1'b0;
+    else rx_valid_enable_q <= !rx_reset;
+  end
+
+  assign rx_client_tvalid_o = rx_client_tvalid && rx_valid_enable_q;
 
   // Check the transmit soft reset
   `PLM_ASSERT(TxIdleInSoftReset, clk_i, rst_ni,
