@@ -1,7 +1,9 @@
 # Palmira-FEC synthesis targets
 
+# An assembled unit (plm_rx_core, plm_fec_top) follows its parts
 UNITS := plm_regfile plm_bch_dec plm_tx_framer plm_stair_encoder plm_rx_framer plm_syndrome_engine \
-         plm_sched plm_corr_router plm_syn_bank plm_syn_store plm_wm_bank plm_window_mem plm_deframer plm_rx_ctrl
+         plm_sched plm_corr_router plm_syn_bank plm_syn_store plm_wm_bank plm_window_mem plm_deframer plm_rx_ctrl \
+         plm_rx_decode plm_rx_core plm_fec_top
 UNIT ?=
 SELECTED := $(if $(UNIT),$(UNIT),$(UNITS))
 NUM_CORES ?= 4
@@ -12,6 +14,7 @@ VARIANT := $(or $(FLOW_VARIANT),base)
 SUMMARY := $(WORK)/summary/$(VARIANT)
 FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
        WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES)
+STAMP := $(ROOT)/syn/units/plm_rtl_stamp.sh
 HEADER := unit                 stage     cells   flops macros   area_um2    WNS_WC    WHS_BC
 
 # Run one flow at a time
@@ -28,13 +31,37 @@ synth: check-flow
 	@mkdir -p $(SUMMARY)
 	@status=0; \
 	for unit in $(SELECTED); do \
-	  rm -f $(SUMMARY)/$$unit.synth; \
+	  rm -f $(SUMMARY)/$$unit.synth $(WORK)/$$unit.$(VARIANT).synth.log; \
+	  results=$(WORK)/results/asap7/$$unit/$(VARIANT); \
+	  sources=$(WORK)/$$unit.$(VARIANT).md5; \
+	  rm -f $$results/1_2_yosys.md5; \
+	  if ! $(STAMP) sources > $$sources; then \
+	    echo "synth: $$unit FAILED to read the RTL sources"; \
+	    printf "%-20s %-6s FAILED in stamp\n" $$unit synth > $(SUMMARY)/$$unit.synth; \
+	    status=1; continue; \
+	  fi; \
+	  parts=$$(sed -n 's/^PLM_PARTS *= *//p' $(ROOT)/syn/units/$$unit.mk 2>/dev/null); \
+	  if [ -n "$$parts" ]; then \
+	    echo "synth: $$unit glue around $$parts"; \
+	    if ! $(MAKE) --no-print-directory glue UNIT=$$unit PARTS="$$parts" SOURCES=$$sources \
+	        > $(WORK)/$$unit.$(VARIANT).synth.log 2>&1; then \
+	      echo "synth: $$unit glue FAILED, see build/syn/$$unit.$(VARIANT).synth.log"; \
+	      printf "%-20s %-6s FAILED in glue\n" $$unit synth > $(SUMMARY)/$$unit.synth; \
+	      status=1; continue; \
+	    fi; \
+	  fi; \
 	  echo "synth: $$unit synthesis"; \
-	  if ! $(FLOW) UNIT=$$unit synth > $(WORK)/$$unit.$(VARIANT).synth.log 2>&1; then \
+	  if ! $(FLOW) UNIT=$$unit synth >> $(WORK)/$$unit.$(VARIANT).synth.log 2>&1; then \
 	    echo "synth: $$unit synthesis FAILED, see build/syn/$$unit.$(VARIANT).synth.log"; \
 	    printf "%-20s %-6s FAILED in synthesis\n" $$unit synth > $(SUMMARY)/$$unit.synth; \
 	    status=1; continue; \
 	  fi; \
+	  if ! $(STAMP) modules $(WORK) $$unit $(VARIANT) $$parts > $$results/1_2_yosys.modules; then \
+	    echo "synth: $$unit FAILED to list its modules, see build/syn/$$unit.$(VARIANT).synth.log"; \
+	    printf "%-20s %-6s FAILED in stamp\n" $$unit synth > $(SUMMARY)/$$unit.synth; \
+	    status=1; continue; \
+	  fi; \
+	  mv $$sources $$results/1_2_yosys.md5; \
 	  echo "synth: $$unit timing"; \
 	  if ! PLM_STAGE=synth PLM_SUMMARY=$(SUMMARY)/$$unit.synth $(FLOW) UNIT=$$unit run \
 	      RUN_SCRIPT=$(ROOT)/syn/report_timing.tcl RUN_LOG_NAME_STEM=plm_timing_synth \
@@ -47,6 +74,21 @@ synth: check-flow
 	echo "$(HEADER)"; \
 	for unit in $(SELECTED); do cat $(SUMMARY)/$$unit.synth; done; \
 	exit $$status
+
+# Check the parts of an assembled unit and synthesize its glue
+# A part is refused when a source of its own modules, a package or an include
+# file differs from the stamp taken when its netlist was built, because the
+# assembled unit would then mix two versions of the design.
+.PHONY: glue
+glue: check-flow
+	@test -n "$(UNIT)" || { echo "glue: name one UNIT"; exit 1; }
+	@test -n "$(PARTS)" || { echo "glue: $(UNIT) names no PLM_PARTS"; exit 1; }
+	@test -n "$(SOURCES)" || { echo "glue: name the stamp of the current RTL in SOURCES"; exit 1; }
+	@for part in $(PARTS); do \
+	  $(STAMP) check $(WORK) $$part $(SOURCES) || exit 1; \
+	done
+	@$(FLOW) UNIT=$(UNIT) FLOW_VARIANT=glue clean_synth
+	@$(FLOW) UNIT=$(UNIT) FLOW_VARIANT=glue $(WORK)/results/asap7/$(UNIT)/glue/1_2_yosys.v
 
 # Place and build the clock tree of one unit, then time it
 layout: check-flow

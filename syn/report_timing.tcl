@@ -24,12 +24,17 @@ if {$stage eq "synth"} {
 }
 
 # Count cells, flops and macros
+# Each count is also kept per top-level instance, which a netlist with kept
+# modules or assembled parts names before its first slash. Copies that differ
+# only in their indices are counted together.
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set cell_count 0
 set flop_count 0
 set macro_count 0
 set area 0.0
+set parts [dict create]
+set part_instances [dict create]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set type [$master getType]
@@ -37,13 +42,30 @@ foreach inst [$block getInsts] {
       [string match "CORE_WELLTAP" $type]} {
     continue
   }
-  incr cell_count
-  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  set cell_area [expr {double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  set flop 0
+  set macro 0
   if {$type eq "BLOCK"} {
-    incr macro_count
+    set macro 1
   } elseif {[$master isSequential]} {
-    incr flop_count
+    set flop 1
   }
+  incr cell_count
+  incr flop_count $flop
+  incr macro_count $macro
+  set area [expr {$area + $cell_area}]
+
+  set name [string map {\\ ""} [$inst getName]]
+  set slash [string first "/" $name]
+  set instance [expr {$slash < 0 ? "(top)" : [string range $name 0 [expr {$slash - 1}]]}]
+  regsub -all {\[[0-9]+\]} $instance {[*]} part
+  if {![dict exists $parts $part]} {
+    dict set parts $part {0 0 0 0.0}
+  }
+  lassign [dict get $parts $part] part_cells part_flops part_macros part_area
+  dict set parts $part [list [expr {$part_cells + 1}] [expr {$part_flops + $flop}] \
+    [expr {$part_macros + $macro}] [expr {$part_area + $cell_area}]]
+  dict set part_instances $part $instance 1
 }
 
 # Count the cells a path passes through after its start
@@ -100,6 +122,15 @@ puts $out "\nworst setup paths at WC (slack ps, levels, start -> end)"
 puts $out [join $setup_lines "\n"]
 puts $out "\nworst hold path at BC (slack ps, levels, start -> end)"
 puts $out [join $hold_lines "\n"]
+if {[dict size $parts] > 1} {
+  puts $out "\ncells by top-level instance (instance, copies, cells, flops, macros, area um2)"
+  foreach part [lsort [dict keys $parts]] {
+    lassign [dict get $parts $part] part_cells part_flops part_macros part_area
+    set copies [dict size [dict get $part_instances $part]]
+    puts $out [format "%-28s %3d %8d %7d %6d %10.1f" $part $copies $part_cells $part_flops \
+      $part_macros $part_area]
+  }
+}
 close $out
 
 report_checks -path_delay max -corner WC -group_path_count 3 -endpoint_path_count 1 \

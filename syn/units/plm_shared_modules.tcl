@@ -2,9 +2,11 @@
 
 # Slang gives every instance a module of its own, named after its path, so the
 # copies of a repeated unit would each be mapped. For every name in
-# PLM_SHARED_MODULES, the copies are compared with the first one together with
-# their submodules, and replaced by one module of that name. The run stops if
-# a copy differs. SYNTH_KEEP_MODULES can then keep the module whole.
+# PLM_SHARED_MODULES, the copies are compared together with their submodules,
+# and equal copies are replaced by one module of that name. The run stops if a
+# copy differs, unless the name is also in PLM_SHARED_VARIANTS, which gives each
+# further class of equal copies a numbered name. SYNTH_KEEP_MODULES can then
+# keep the modules whole.
 
 # Dump one module with its path and internal names made neutral
 # The frontend numbers internal names per module, so they are renumbered by
@@ -48,6 +50,11 @@ foreach name [split [string trim [tee -q -s result.string select -list-mod *]] "
   lappend plm_all_modules [string trim $name]
 }
 
+set plm_variant_modules {}
+if {[info exists ::env(PLM_SHARED_VARIANTS)]} {
+  set plm_variant_modules $::env(PLM_SHARED_VARIANTS)
+}
+
 foreach plm_base $::env(PLM_SHARED_MODULES) {
   # Find the copies
   set plm_copies {}
@@ -61,29 +68,43 @@ foreach plm_base $::env(PLM_SHARED_MODULES) {
     error "shared modules: found [llength $plm_copies] copies of $plm_base, expected at least 2"
   }
 
-  # Compare every copy with the first
-  set plm_paths {}
+  # Sort the copies into classes of equal text
+  # Only a module named in PLM_SHARED_VARIANTS may have more than one class, such
+  # as a decoder whose first lane carries a wider tag.
+  set plm_texts {}
+  set plm_classes {}
   foreach name $plm_copies {
-    lappend plm_paths [string range $name [expr {[string length $plm_base] + 1}] end]
-  }
-  set plm_reference [plm_subtree_text $plm_all_modules [lindex $plm_paths 0]]
-  if {[string length $plm_reference] == 0} {
-    error "shared modules: the first copy of $plm_base dumped empty"
-  }
-  foreach path [lrange $plm_paths 1 end] {
-    if {[plm_subtree_text $plm_all_modules $path] ne $plm_reference} {
-      error "shared modules: $plm_base at $path differs from [lindex $plm_paths 0]"
+    set path [string range $name [expr {[string length $plm_base] + 1}] end]
+    set text [plm_subtree_text $plm_all_modules $path]
+    if {[string length $text] == 0} {
+      error "shared modules: the copy of $plm_base at $path dumped empty"
+    }
+    set index [lsearch -exact $plm_texts $text]
+    if {$index < 0} {
+      if {[llength $plm_texts] > 0 && [lsearch -exact $plm_variant_modules $plm_base] < 0} {
+        error "shared modules: $plm_base at $path differs from [lindex $plm_classes 0 0]"
+      }
+      lappend plm_texts $text
+      lappend plm_classes [list $name]
+    } else {
+      lset plm_classes $index [concat [lindex $plm_classes $index] [list $name]]
     }
   }
 
-  # Point every copy at the first and drop the others
+  # Point every copy at the first of its class and drop the others
   # Renaming a module leaves the type of its instance unchanged, so the first
-  # copy is retyped as well.
-  yosys rename [lindex $plm_copies 0] $plm_base
-  foreach name $plm_copies {
-    chtype -map $name $plm_base
+  # copy is retyped as well. The first class keeps the plain name and the
+  # others are numbered from 1.
+  set plm_class_index 0
+  foreach plm_class $plm_classes {
+    set plm_target [expr {$plm_class_index == 0 ? $plm_base : "${plm_base}_$plm_class_index"}]
+    yosys rename [lindex $plm_class 0] $plm_target
+    foreach name $plm_class {
+      chtype -map $name $plm_target
+    }
+    puts "shared modules: $plm_target stands for [llength $plm_class] identical copies of $plm_base"
+    incr plm_class_index
   }
-  puts "shared modules: [llength $plm_copies] copies of $plm_base are identical and share one module"
 }
 
 hierarchy -check -top $::env(DESIGN_NAME)
