@@ -60,10 +60,10 @@ command below.
 |---|---|
 | `make ci` | The test command: lint, elab and every test, ending with `N passed, N failed` |
 | `make lint` | Verilator `-Wall` and slang on the shipped build, waivers with reasons in `rtl/lint/verilator.vlt` |
-| `make elab` | Yosys reads the design flat with the component decoders as black boxes, checks each decoder width on its own, and rejects latches, combinational loops, used nets without a driver and multiply driven nets; `syn/check_undriven.py` finds variables that no process drives |
+| `make elab` | Yosys reads the design flat with the component decoders as black boxes, checks each decoder width on its own, and rejects latches, combinational loops, used nets without a driver and multiply driven nets. `syn/check_undriven.py` finds variables that no process drives |
 | `make test` | Unit and top-level tests, the mutant runs included |
 | `make test-long` | 420-block residual-error runs in both codes with the stored-syndrome check, outside CI |
-| `make synth` | OpenROAD flow synthesis and timing of each unit at full size, outside CI (`UNIT=<name>` for one) |
+| `make synth` | OpenROAD flow synthesis and timing of each unit at full size, then of the receive core and the block assembled from their parts, outside CI (`UNIT=<name>` for one) |
 | `make -C syn netlist UNIT=<name>` | Icarus simulation of a unit's synthesis netlist against the reference model (`plm_bch_dec`, `plm_tx_framer`), outside CI |
 | `make model` | Murphi models of the syndrome store protocol and of the code switch announcement, each with its planted faults applied to copies, outside CI (needs `rumur` and `patch`) |
 
@@ -79,7 +79,7 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 
 | Folder | Content |
 |---|---|
-| `rtl/` | RTL, with the shipped file list `rtl/plm_fec.f`; RAM and reset-gate wrappers in `rtl/common/` |
+| `rtl/` | RTL, with the shipped file list `rtl/plm_fec.f`, and the RAM and reset-gate wrappers in `rtl/common/` |
 | `dv/model/` | Python reference model and the transmit, receive and control trace checkers |
 | `dv/tb/` | Top-level testbench with its bus-functional models, line channel and stored-syndrome checker |
 | `dv/unit/` | Testbenches of single units |
@@ -88,7 +88,7 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | `doc/` | Specification and review record |
 | `model/` | Murphi models of the syndrome store protocol and of the code switch |
 | `sw/include/` | C register header |
-| `syn/` | Elaboration script, one flow config and SDC for unit-by-unit synthesis |
+| `syn/` | Elaboration script, one flow config and SDC for unit-by-unit synthesis, and the assembly of the receive core and the block |
 
 ## Measured results
 
@@ -101,33 +101,34 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | Residual errors, t=4 at 3.0e-3, five passes | none over 400 blocks | none over 420 blocks, stored syndromes equal to those recomputed from memory at 418 boundaries | `make test-long` (`rx_long_t4`) |
 | Pass length, t=3 at 2.0e-3, five passes (median / 99% / max) | ends by cycle 425 | 397 / 398 / 399 cycles, last issue at most cycle 379 | `make test-long` (`rx_long_t3`), `dv/unit/rx_decode/margin_report.py` |
 | Pass length, t=4 at 3.0e-3, five passes (median / 99% / max) | ends by cycle 425 | 398 / 400 / 405 cycles, last issue at most cycle 379 | `make test-long` (`rx_long_t4`), `dv/unit/rx_decode/margin_report.py` |
-| Extra router cycles in one pass, t=3 / t=4 (median / 99% / max) | at most 8 | 0 / 1 / 2 and 0 / 3 / 5; router hold cycles at most 0 and 7 | `make test-long` |
+| Extra router cycles in one pass, t=3 / t=4 (median / 99% / max) | at most 8 | 0 / 1 / 2 and 0 / 3 / 5. Router hold cycles at most 0 and 7 | `make test-long` |
 | Store read port busy while the newest pair issues, t=3 / t=4 (mean / busiest macro) | below 75 % | 21.9 % / 22.3 % and 25.4 % / 26.0 % over 420 blocks | `make test-long` (`rx_long_t3`, `rx_long_t4`) |
 | Deepest bank FIFO at the target rates, t=3 / t=4 (store FIFOs of 16, flip FIFOs of 32) | reported | store 6 / 9 entries, flips 10 / 18 entries over 420 blocks | `make test-long` (`rx_long_t3`, `rx_long_t4`) |
 | Overhead reads that the next pass would have changed, t=3 / t=4 | counted | 0 of 421 / 0 of 421 | `make test-long` (`rx_long_overhead_t3`, `rx_long_overhead_t4`) |
-| Skipped decoder groups and late passes | none at the target rates | 0 and 0 over 414 passes in each code at the target rates, and in the write-back, crowded-bank and inverted-row cases; the noisy-lane cases skip 19 and 18 groups and start one pass late, as the specification allows; dense groups on one store bank skip groups (known issue). Every pass, also after a skip, equals the model run over the groups it issued | `rx_long_t3`, `rx_long_t4`, `rx_decode` list |
+| Skipped decoder groups and late passes | none at the target rates | 0 and 0 over 414 passes in each code at the target rates, and in the write-back, crowded-bank and inverted-row cases. The noisy-lane cases skip 19 and 18 groups and start one pass late, as the specification allows. Dense groups on one store bank skip groups (known issue). Every pass, also after a skip, equals the model run over the groups it issued | `rx_long_t3`, `rx_long_t4`, `rx_decode` list |
 | Client words a frame, saturating client | 421 (t=3), 412 (t=4) | 421, 412 | `tx_t3_saturate`, `tx_t4_saturate` |
 | Steady 200 Gb/s client held off | never | never | `tx_steady_200g` |
-| Setup slack at the slow corner after synthesis, per unit, 450 MHz | no negative slack | +327.7 ps (`plm_tx_framer`) to +1,260 ps (`plm_syndrome_engine`) over fourteen units, among them the rebuilt store (+494.1 ps, 351,899 cells), its bank (+789.6 ps), the router (+626.9 ps), the window memory (+684.7 ps) and its bank (+727.9 ps); no wires; decode loop, receive core and top not measured | `make synth`, table in `syn/README.rst` |
-| Planted faults caught | 30, at most two waived | 27 of 30 killed, m036 proved equivalent by eqy, m011 and m034 survive and are waived; the six rows of the rebuilt decode loop were drawn again on the new RTL | `make test` (`mutants`) |
-| `.ci/run` time, clean clone | about 10 minutes on this machine, 45 minutes on two cores | 39 minutes 24 s under `taskset -c 0,1` with an empty HOME and compiler cache, on a machine shared with other builds and synthesis runs; 162 passed, 0 failed, 9 known failures; 74 CPU-minutes (builds 30, `mutants` 20, `elab` 5, `lint` 1, other tests 17). Measured before the mutant baseline took the run's own verdicts; the 8-core time was not measured again | `bash .ci/run` under `taskset -c 0,1`, CPU totals from `dv/run_tests.py` |
+| Setup slack at the slow corner after synthesis, 450 MHz | no negative slack | +400.3 ps for the whole block (`plm_fec_top`, 2,810,205 cells, 242,518 flops, 152 macros, 466,897.3 um2), assembled from its parts. The receive core has +452.3 ps (2,382,739 cells), the decode loop +551.3 ps (1,202,371 cells), and the units +327.7 ps (`plm_tx_framer`) to +1,260.2 ps (`plm_syndrome_engine`). Timing is taken before placement, with no wires | `make synth`, table in `syn/README.rst` |
+| Planted faults caught | 30, at most two waived | 27 of 30 killed, m036 proved equivalent by eqy, m011 and m034 survive and are waived. The six rows of the rebuilt decode loop were drawn again on the new RTL | `make test` (`mutants`) |
+| `.ci/run` time, clean clone | about 10 minutes on 8 cores, 45 minutes on two cores | 36 minutes 22 s on two cores (`taskset` on two of the 8 cores, with an empty HOME and compiler cache, while synthesis runs used the other cores). 162 passed, 0 failed, 9 known failures. 67 CPU-minutes, of which testbench builds took 30 and the mutant run 16 (1,031 s wall), `elab` 283 s and `lint` 51 s | `bash .ci/run` under `taskset`, CPU totals from `dv/run_tests.py` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Dense corrections on one store bank skip groups (`rx_decode_dense_skip`, `_eight`, `_two_banks`, `_split`, `rx_decode_deadline_four`, and the four older `rx_decode_deadline_*` cases, all in `dv/lists/known_failures.txt`) | A dense group corrects t bits in each of its eight codewords, all crossing into one store bank, so it sends 15 updates to that bank, or 30 when half of the bits lie in the column part. The bank applies one update a cycle and its room mark of 9 lets only 7 entries queue, so the router holds and the deadline skips 11, 30, 30, 124 and 12 groups in the five cases named first. Those five passed with the previous store, whose merging pool of 32 entries a bank missed 450 MHz, so they are regressions. A merging FIFO was also run and skipped nearly as many groups (`doc/design_review.rst`, row D6). The data stays correct, because every pass of these tests equals the model run over the groups it issued. Random errors at the target rates skip no group |
-| The decode loop, receive core and whole top have no synthesis figure | Their runs had not finished when these figures were taken. The router now synthesizes in 23 minutes (249,987 cells) |
-| Hold slack before placement is slightly negative in two unit runs | `plm_corr_router` has -1.6 ps from a flop to the write data of its input FIFO macros and `plm_wm_bank` -1.1 ps from `arrive_addr_i` to the macro address (a 30 ps minimum input delay). Both need the flow's hold repair at placement, which has not been run |
+| Hold slack before placement is slightly negative | `plm_corr_router`, and with it the decode loop, the receive core and the block, has -1.6 ps from a flop to the write data of its input FIFO macros. `plm_wm_bank` had -1.1 ps from `arrive_addr_i` to the macro address, which the hold repair after its clock tree cleared (`make -C syn layout UNIT=plm_wm_bank`). The router has not been laid out, so its hold repair has not been run |
+| The block has not been laid out | The cut into pieces below 40,000 cells is described in `syn/README.rst`. No make target runs it yet, and no piece has been routed. `plm_syndrome_engine`, `plm_stair_encoder` and `plm_corr_router` must first be split into lane modules in the RTL. The placed banks meet setup and hold after their clock tree, but their hold repair added buffers on every input path (2,674 in `plm_wm_bank`, 1,463 in `plm_syn_bank`), because the port delays count from the ideal clock edge. The port delays of the pieces must carry the block's clock latency before the block is laid out |
+| The assembly of `plm_rx_core` and `plm_fec_top` drops the parameters of each part instance unchecked | Today the only one is `READ_LANES` of `u_window_mem`, equal to its default, so the figures hold. A different value would be assembled from the wrong netlist without a warning |
 | The netlist test does not show that the RAM macros must hold their output between reads | The transmit framer's netlist also passed a short run with macro models that drive X while not reading, and no run reads and writes one macro address at the same edge, so the read-old-word rule is not exercised. Only `plm_bch_dec` and `plm_tx_framer` have a netlist test |
 | The elab checks are shown at full size only for a loop | A loop planted across two deframer modules made `make elab` fail. Planted latch, undriven and multiply driven cases have not been run at full size, because those runs ran out of memory |
-| `make elab` takes about 5 minutes | In the two-core CI run it took 282 s and 321 CPU-seconds, with the two decoder widths read side by side (1,317 CPU-seconds and 11.7 GB before the decoders were split off). The top is read with the eight component decoders as black boxes, each decoder width (`TAG_W`) is read and checked on its own, and its port list takes the decoders' place in the whole-design checks. A decoder run also rejects any combinational path from an input to an output, so a loop cannot pass through a decoder, and every decoder input must be connected to a defined value. A planted open `enable_i` and a planted combinational `valid_o` each made the run fail on the decode loop |
+| `make elab` takes about 5 minutes | In the two-core CI run it took 282 s and 321 CPU-seconds, with the two decoder widths read side by side (1,317 CPU-seconds before the decoders were split off). The top is read with the eight component decoders as black boxes, each decoder width (`TAG_W`) is read and checked on its own, and its port list takes the decoders' place in the whole-design checks. A decoder run also rejects any combinational path from an input to an output, so a loop cannot pass through a decoder, and every decoder input must be connected to a defined value. A planted open `enable_i` and a planted combinational `valid_o` each made the run fail on the decode loop |
 | The transmit frame count never reaches its wrap in a test | The count starts at 0 after every reset and a switch target is at most 1,023 frames ahead. The receive side is tested through the wrap with generated lines (`rx_wrap_switch`, `rx_wrap_switch_zero`) |
 | Coverage and formal targets are not in CI | They follow now that every feature runs at the top level |
 | `.ci/run` is close to its two-core limit, and the 8-core aim is not shown | It took 39 minutes on two cores against 45. The largest items are the top-level testbench build (892 CPU-seconds) and the mutant runs (1,223). Most of the remaining testbench C++ is per-instance code of the 32 window-memory banks and the 32 store banks. Building `plm_syn_bank` as a hierarchical Verilator block saved no time in the receive-core build and 9 % in the decode-loop build, so it is not used. `plm_wm_bank` cannot be built that way while `plm_window_mem` and the testbenches read signals inside it. The 10-minute aim on 8 cores was not measured after these changes (the last 8-core run took 21 minutes on a loaded machine) |
 | Mutants m011 and m034 are waived | m011 removes a check that the syndrome check stage repeats, and m034 turns off a router assertion that reads only decoder outputs. Both equivalences are argued in `dv/mutants/waivers.txt`, not proved with eqy. m036 is proved equivalent by eqy in every mutant run |
 | Corrected-bit counters at the top level are compared with the model only at snapshots in quiet stretches | Increments that land in the cycle of a snapshot or clear cannot be aimed at from the ports |
-| Counter saturation and `CNT_SATURATED` are not reached at the top level | Traffic cannot reach 2^32 in a test; the register file's unit test covers them |
+| Counter saturation and `CNT_SATURATED` are not reached at the top level | Traffic cannot reach 2^32 in a test, so the register file's unit test reaches them |
 | Set-versus-clear order of the receive interrupt sources is not tested at the top level | Their set edge is not fixed by the specification, so it cannot be aimed at |
 | The stored-syndrome checker waits for slots with queued flips instead of accounting for them | Pairs whose blocks are not settled are checked at a later boundary. Each run prints how many waited (`deferred`) |
 | The Murphi models are cut down | The decode pipeline model has two banks, two codewords a pair in groups of one, two window pairs in a five-slot ring and one write a bank a cycle, and leaves out the window memory FIFOs, merging inside a group, the store bank's arrival and write-back registers and the issue deadline. The code switch model uses countdowns of 2 and 3 frames and a frame count modulo 8 (`model/README.rst`) |
