@@ -1203,12 +1203,8 @@ module tb_plm_syn_store;
     end
   endtask
 
-  // Write a few keys behind a held head many times over, as the room rule allows
-  // In a merging FIFO each key takes one entry and every later write adds into it, so the FIFO
-  // holds the head and one entry a key, and the room flag stays high.
-  task automatic case_repeat_key(int unsigned bank, int unsigned keys, int unsigned cycles);
-    $display("case repeat key: bank %0d, %0d keys behind the head for %0d cycles", bank, keys,
-             cycles);
+  // Queue one update of slot 3 row 0 behind a read of slot 5 that holds the bank pipeline
+  task automatic hold_queue_head(int unsigned bank);
     wait_idle(300);
     model_start(bank, 1'b1);
     hold_read(5, bank, 0);
@@ -1216,6 +1212,15 @@ module tb_plm_syn_store;
     hold_read(5, bank, 1);
     present_update(0, bank_update(3, 0, bank, random_syn()));
     step();
+  endtask
+
+  // Write a few keys behind a held head many times over, as the room rule allows
+  // Every write takes an entry of its own, so the room flag falls once the FIFO reaches its mark
+  // and the writes then wait for it.
+  task automatic case_repeat_key(int unsigned bank, int unsigned keys, int unsigned cycles);
+    $display("case repeat key: bank %0d, %0d keys behind the head for %0d cycles", bank, keys,
+             cycles);
+    hold_queue_head(bank);
     for (int unsigned index = 0; index < cycles; index++) begin
       hold_read(5, bank, index);
       if (room_allows(bank)) begin
@@ -1269,13 +1274,7 @@ module tb_plm_syn_store;
     lane  = bank % Lanes;
     $display("case queued write-back: bank %0d, %0d writes to slot 3 row 1 behind a held head",
              bank, writes);
-    wait_idle(300);
-    model_start(bank, 1'b1);
-    hold_read(5, bank, 0);
-    step();
-    hold_read(5, bank, 1);
-    present_update(0, bank_update(3, 0, bank, random_syn()));
-    step();
+    hold_queue_head(bank);
     for (int unsigned index = 0; index < writes; index++) begin
       hold_read(5, bank, index);
       present_update(0, bank_update(3, 1, bank, random_syn()));
