@@ -487,6 +487,13 @@ def main():
                 guard.wait()
                 continue
             task = max(ready, key=lambda candidate: candidate.rank)
+
+            # Hold the free cores for the mutant run until it can have all of its share
+            # Started on fewer, it keeps them to the end and runs its mutants one by one.
+            if task.kind == "cmd" and task.label == "mutants" and state["free"] < weight(task):
+                guard.wait()
+                continue
+
             waiting.remove(task)
             cores = min(weight(task), state["free"])
             state["free"] -= cores
