@@ -110,7 +110,7 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | Steady 200 Gb/s client held off | never | never | `tx_steady_200g` |
 | Setup slack at the slow corner after synthesis, 450 MHz | no negative slack | +400.3 ps for the whole block (`plm_fec_top`, 2,810,205 cells, 242,518 flops, 152 macros, 466,897.3 um2), assembled from its parts. The receive core has +452.3 ps (2,382,739 cells), the decode loop +551.3 ps (1,202,371 cells), and the units +327.7 ps (`plm_tx_framer`) to +1,260.2 ps (`plm_syndrome_engine`). Timing is taken before placement, with no wires | `make synth`, table in `syn/README.rst` |
 | Planted faults caught | 30, at most two waived | 27 of 30 killed, m036 proved equivalent by eqy, m011 and m034 survive and are waived. The six rows of the rebuilt decode loop were drawn again on the new RTL | `make test` (`mutants`) |
-| `.ci/run` time, clean clone | about 10 minutes on 8 cores, 45 minutes on two cores | 36 minutes 22 s on two cores (`taskset` on two of the 8 cores, while synthesis runs used the others), 67 CPU-minutes. 20 minutes 45 s on all 8 cores while a two-thread synthesis run shared them, 64 CPU-minutes, of which the mutant run took 873 s wall and the top-level testbench build 299 s. Both with an empty HOME and compiler cache, 162 passed, 0 failed, 9 known failures | `bash .ci/run`, CPU totals from `dv/run_tests.py` |
+| `.ci/run` time, clean clone | about 10 minutes on 8 cores, 45 minutes on two cores | 10 minutes 44 s on 8 cores, 68 CPU-minutes, of which the top-level testbench build took 306 s wall, `elab` 263 s and the mutant run 262 s with four mutants side by side. 36 minutes 22 s on two cores (`taskset` on two of the 8 cores while synthesis runs used the others), 67 CPU-minutes, measured before the mutant run was given its cores whole, which changes nothing on two cores. Both with an empty HOME and compiler cache, 162 passed, 0 failed, 9 known failures | `bash .ci/run`, CPU totals from `dv/run_tests.py` |
 
 ## Known issues
 
@@ -125,7 +125,7 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | `make elab` takes about 5 minutes | In the two-core CI run it took 282 s and 321 CPU-seconds, with the two decoder widths read side by side (1,317 CPU-seconds before the decoders were split off). The top is read with the eight component decoders as black boxes, each decoder width (`TAG_W`) is read and checked on its own, and its port list takes the decoders' place in the whole-design checks. A decoder run also rejects any combinational path from an input to an output, so a loop cannot pass through a decoder, and every decoder input must be connected to a defined value. A planted open `enable_i` and a planted combinational `valid_o` each made the run fail on the decode loop |
 | The transmit frame count never reaches its wrap in a test | The count starts at 0 after every reset and a switch target is at most 1,023 frames ahead. The receive side is tested through the wrap with generated lines (`rx_wrap_switch`, `rx_wrap_switch_zero`) |
 | Coverage and formal targets are not in CI | They follow now that every feature runs at the top level |
-| `.ci/run` misses its 10-minute aim on 8 cores | It took 20 minutes 45 s on 8 cores and 36 minutes 22 s on two, within the two-core limit of 45. The mutant run takes 873 s of wall time even on 8 cores, because each mutant rebuilds its testbench, and the top-level testbench build takes 299 s. Most of the remaining testbench C++ is per-instance code of the 32 window-memory banks and the 32 store banks. Building `plm_syn_bank` as a hierarchical Verilator block saved no time in the receive-core build and 9 % in the decode-loop build, so it is not used. `plm_wm_bank` cannot be built that way while `plm_window_mem` and the testbenches read signals inside it |
+| `.ci/run` takes slightly more than its 10-minute aim on 8 cores | It took 10 minutes 44 s on 8 cores and 36 minutes 22 s on two, within the two-core limit of 45. The top-level testbench build (306 s) and `elab` (263 s) run side by side and set the length of the run. Most of the testbench C++ is per-instance code of the 32 window-memory banks and the 32 store banks. Building `plm_syn_bank` as a hierarchical Verilator block saved no time in the receive-core build and 9 % in the decode-loop build, so it is not used. `plm_wm_bank` cannot be built that way while `plm_window_mem` and the testbenches read signals inside it |
 | Mutants m011 and m034 are waived | m011 removes a check that the syndrome check stage repeats, and m034 turns off a router assertion that reads only decoder outputs. Both equivalences are argued in `dv/mutants/waivers.txt`, not proved with eqy. m036 is proved equivalent by eqy in every mutant run |
 | Corrected-bit counters at the top level are compared with the model only at snapshots in quiet stretches | Increments that land in the cycle of a snapshot or clear cannot be aimed at from the ports |
 | Counter saturation and `CNT_SATURATED` are not reached at the top level | Traffic cannot reach 2^32 in a test, so the register file's unit test reaches them |
