@@ -71,7 +71,7 @@ A single test runs with `python3 dv/run_tests.py <name>`. Its logs and trace
 stay in `build/test/<name>/`, and `PLM_BUILD=<folder>` moves them. The runner
 builds each testbench once, runs the longest work first and uses the cores
 that the process may run on. The mutant run starts after the tests that judge
-the mutants and takes their verdicts and stimulus as its baseline. Simulations start from random register values,
+the mutants, takes their verdicts and stimulus as its baseline, and waits until half of the cores are free so that it runs its mutants side by side. Simulations start from random register values,
 with a seed taken from the test's name. A failing test listed with its reason
 in `dv/lists/known_failures.txt` is reported but does not fail the run.
 
@@ -125,7 +125,7 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | `make elab` takes about 5 minutes | In the two-core CI run it took 282 s and 321 CPU-seconds, with the two decoder widths read side by side (1,317 CPU-seconds before the decoders were split off). The top is read with the eight component decoders as black boxes, each decoder width (`TAG_W`) is read and checked on its own, and its port list takes the decoders' place in the whole-design checks. A decoder run also rejects any combinational path from an input to an output, so a loop cannot pass through a decoder, and every decoder input must be connected to a defined value. A planted open `enable_i` and a planted combinational `valid_o` each made the run fail on the decode loop |
 | The transmit frame count never reaches its wrap in a test | The count starts at 0 after every reset and a switch target is at most 1,023 frames ahead. The receive side is tested through the wrap with generated lines (`rx_wrap_switch`, `rx_wrap_switch_zero`) |
 | Coverage and formal targets are not in CI | They follow now that every feature runs at the top level |
-| `.ci/run` takes slightly more than its 10-minute aim on 8 cores | It took 10 minutes 44 s on 8 cores and 36 minutes 22 s on two, within the two-core limit of 45. The top-level testbench build (306 s) and `elab` (263 s) run side by side and set the length of the run. Most of the testbench C++ is per-instance code of the 32 window-memory banks and the 32 store banks. Building `plm_syn_bank` as a hierarchical Verilator block saved no time in the receive-core build and 9 % in the decode-loop build, so it is not used. `plm_wm_bank` cannot be built that way while `plm_window_mem` and the testbenches read signals inside it |
+| `.ci/run` takes slightly more than its 10-minute aim on 8 cores | It took 10 minutes 44 s on 8 cores and 36 minutes 22 s on two, within the two-core limit of 45. The longest items are the top-level testbench build (306 s) and `elab` (263 s), which run side by side. Most of the testbench C++ is per-instance code of the 32 window-memory banks and the 32 store banks. Building `plm_syn_bank` as a hierarchical Verilator block saved no time in the receive-core build and 9 % in the decode-loop build, so it is not used. `plm_wm_bank` cannot be built that way while `plm_window_mem` and the testbenches read signals inside it |
 | Mutants m011 and m034 are waived | m011 removes a check that the syndrome check stage repeats, and m034 turns off a router assertion that reads only decoder outputs. Both equivalences are argued in `dv/mutants/waivers.txt`, not proved with eqy. m036 is proved equivalent by eqy in every mutant run |
 | Corrected-bit counters at the top level are compared with the model only at snapshots in quiet stretches | Increments that land in the cycle of a snapshot or clear cannot be aimed at from the ports |
 | Counter saturation and `CNT_SATURATED` are not reached at the top level | Traffic cannot reach 2^32 in a test, so the register file's unit test reaches them |
