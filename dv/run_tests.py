@@ -3,6 +3,7 @@
 
 import argparse
 import hashlib
+import importlib.util
 import json
 import os
 import pathlib
@@ -311,17 +312,16 @@ def load_times():
 
 
 def mutant_tests():
-    # Name the tests in the test column of the mutant table
-    table = ROOT / "dv" / "mutants" / "mutants.tsv"
-    names = set()
-    if not table.exists():
-        return names
-    for line in table.read_text().splitlines():
-        fields = line.split("\t")
-        if line.startswith("#") or len(fields) < 7 or fields[0] == "id":
-            continue
-        names.update(fields[6].split(","))
-    return names
+    # Name the tests that judge the mutants, read by the mutant runner's own table parser
+    # A table it refuses orders nothing here, because the mutant run then fails on it itself.
+    spec = importlib.util.spec_from_file_location("plm_mutants", ROOT / "dv" / "mutants" / "run.py")
+    runner = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(runner)
+    try:
+        rows = runner.read_table()
+    except runner.TableError:
+        return set()
+    return {test for row in rows for test in row["tests"]}
 
 
 def plan(tests, times, jobs):
