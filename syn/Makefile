@@ -9,7 +9,7 @@ SELECTED := $(if $(UNIT),$(UNIT),$(UNITS))
 NUM_CORES ?= 4
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
-WORK := $(ROOT)/build/syn
+WORK ?= $(ROOT)/build/syn
 VARIANT := $(or $(FLOW_VARIANT),base)
 SUMMARY := $(WORK)/summary/$(VARIANT)
 FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \

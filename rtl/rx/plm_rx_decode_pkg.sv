@@ -5,7 +5,7 @@ package plm_rx_decode_pkg;
   import plm_pkg::*;
   import plm_gf_pkg::*;
 
-  // Syndrome store layout, bank = codeword mod 32
+  // Syndrome store layout, codeword 32 q + l in bank l XOR q at row q
   localparam int unsigned PLM_STORE_BANKS = 32;
   localparam int unsigned PLM_STORE_ROWS = PLM_N / PLM_STORE_BANKS;
   localparam int unsigned PLM_STORE_DEPTH = PLM_PAIR_SLOTS * PLM_STORE_ROWS;
@@ -113,6 +113,24 @@ package plm_rx_decode_pkg;
     logic [PLM_FLIP_BYTE_W-1:0]  byte_index;
     logic [PLM_FLIP_MASK_W-1:0]  mask;
   } plm_flip_entry_t;
+
+  // Row of a codeword within its store bank
+  function automatic plm_store_row_t plm_store_row(logic [PLM_ROW_W-1:0] codeword);
+    return plm_store_row_t'(codeword[PLM_ROW_W-1:PLM_BANK_W]);
+  endfunction
+
+  // Store bank of a codeword, its low five bits XOR its row
+  // A plain codeword mod 32 would put every codeword that one line lane reaches into one bank,
+  // because the line word and the row are both multiples of 32 bits.
+  function automatic logic [PLM_BANK_W-1:0] plm_store_bank(logic [PLM_ROW_W-1:0] codeword);
+    return codeword[PLM_BANK_W-1:0] ^ PLM_BANK_W'(plm_store_row(codeword));
+  endfunction
+
+  // Codeword held at a bank and row
+  function automatic logic [PLM_ROW_W-1:0] plm_store_codeword(logic [PLM_BANK_W-1:0] bank,
+                                                             plm_store_row_t row);
+    return {row, bank ^ PLM_BANK_W'(row)};
+  endfunction
 
   // Step around the pair ring by up to a full turn
   function automatic plm_pair_slot_t pair_slot_add(plm_pair_slot_t slot,
