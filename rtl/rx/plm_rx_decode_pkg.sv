@@ -116,7 +116,7 @@ package plm_rx_decode_pkg;
 
   // Row of a codeword within its store bank
   function automatic plm_store_row_t plm_store_row(logic [PLM_ROW_W-1:0] codeword);
-    return plm_store_row_t'(codeword[PLM_ROW_W-1:PLM_BANK_W]);
+    return plm_store_row_t'(codeword >> PLM_BANK_W);
   endfunction
 
   // Store bank of a codeword, its low five bits XOR its row
