@@ -5,41 +5,49 @@
 module plm_wm_flip_queue
   import plm_wm_pkg::*;
   import plm_rx_decode_pkg::*;
-(
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic          [  PLM_ROUTE_K-1:0] push_valid_i,
-    input  plm_wm_entry_t                     push_entry_i[PLM_ROUTE_K],
-    output logic                              room_o,
-    output logic          [  PLM_WM_FOLD-1:0] head_valid_o,
-    output plm_wm_entry_t                     head_o      [PLM_WM_FOLD],
-    input  logic          [PLM_WM_FOLD_W-1:0] pop_i
+#(
+    parameter int unsigned DEPTH = PLM_FLIP_FIFO_DEPTH,
+    parameter int unsigned FOLD = PLM_WM_FOLD,
+    parameter int unsigned PORTS = PLM_ROUTE_K,
+    parameter int unsigned INFLIGHT = PLM_ROUTE_INFLIGHT,
+    parameter int unsigned ROOM_MARK = PLM_ROOM_MARK,
+    parameter type entry_t = plm_wm_entry_t,
+    localparam int unsigned FoldW = $clog2(FOLD + 1)
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic   [PORTS-1:0] push_valid_i,
+    input  entry_t             push_entry_i[PORTS],
+    output logic               room_o,
+    output logic   [ FOLD-1:0] head_valid_o,
+    output entry_t             head_o      [FOLD],
+    input  logic   [FoldW-1:0] pop_i
 );
 
   // Entry n sits in way n mod Ways, row n / Ways, so that the Ways entries at
   // the head and at the tail each fall in different ways.
-  localparam int unsigned Depth = PLM_FLIP_FIFO_DEPTH;
-  localparam int unsigned Ways = PLM_WM_FOLD;
+  localparam int unsigned Depth = DEPTH;
+  localparam int unsigned Ways = FOLD;
   localparam int unsigned Rows = Depth / Ways;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned WayW = $clog2(Ways);
   localparam int unsigned RowW = $clog2(Rows);
   localparam int unsigned CountW = $clog2(Depth + 1);
-  localparam int unsigned PushW = $clog2(PLM_ROUTE_K + 1);
+  localparam int unsigned PushW = $clog2(PORTS + 1);
 
-  plm_wm_entry_t entry_q[Rows][Ways];
+  entry_t entry_q[Rows][Ways];
   logic [PtrW-1:0] head_q;
   logic [PtrW-1:0] tail_q;
   logic [CountW-1:0] count_q;
   logic room_q;
 
   // Rank the pushed entries in port order
-  logic [PLM_ROUTE_K-1:0][PushW-1:0] rank;
+  logic [PORTS-1:0][PushW-1:0] rank;
   logic [PushW-1:0] pushed;
 
   always_comb begin
     pushed = '0;
-    for (int port = 0; port < PLM_ROUTE_K; port++) begin
+    for (int port = 0; port < PORTS; port++) begin
       rank[port] = pushed;
       pushed = pushed + PushW'(push_valid_i[port]);
     end
@@ -50,7 +58,7 @@ module plm_wm_flip_queue
   logic [RowW-1:0] tail_row;
   logic [Ways-1:0] way_write;
   logic [Ways-1:0][RowW-1:0] way_write_row;
-  plm_wm_entry_t way_entry[Ways];
+  entry_t way_entry[Ways];
 
   assign tail_way = tail_q[WayW-1:0];
   assign tail_row = tail_q[PtrW-1:WayW];
@@ -62,7 +70,7 @@ module plm_wm_flip_queue
       way_write[way] = 1'b0;
       way_write_row[way] = tail_row + RowW'(WayW'(way) < tail_way);
       way_entry[way] = '0;
-      for (int port = 0; port < PLM_ROUTE_K; port++) begin
+      for (int port = 0; port < PORTS; port++) begin
         if (push_valid_i[port] && rank[port] == PushW'(offset)) begin
           way_write[way] = 1'b1;
           way_entry[way] = way_entry[way] | push_entry_i[port];
@@ -94,7 +102,7 @@ module plm_wm_flip_queue
       head_q  <= head_q + PtrW'(pop_i);
       tail_q  <= tail_q + PtrW'(pushed);
       count_q <= count_d;
-      room_q  <= count_d <= CountW'(Depth - PLM_ROOM_MARK);
+      room_q  <= count_d <= CountW'(Depth - ROOM_MARK);
     end
   end
 
@@ -103,7 +111,7 @@ module plm_wm_flip_queue
   // Read one row of every way, then rotate the ways into head order
   logic [WayW-1:0] head_way;
   logic [RowW-1:0] head_row;
-  plm_wm_entry_t way_head[Ways];
+  entry_t way_head[Ways];
 
   assign head_way = head_q[WayW-1:0];
   assign head_row = head_q[PtrW-1:WayW];
@@ -114,7 +122,7 @@ module plm_wm_flip_queue
       row = head_row + RowW'(WayW'(way) < head_way);
       way_head[way] = entry_q[row][way];
     end
-    for (int index = 0; index < PLM_WM_FOLD; index++) begin
+    for (int index = 0; index < FOLD; index++) begin
       head_valid_o[index] = count_q > CountW'(index);
       head_o[index] = way_head[head_way+WayW'(index)];
     end
@@ -122,7 +130,7 @@ module plm_wm_flip_queue
 
 `ifndef SYNTHESIS
   // Track the flag over the cycles in which a write may still follow it
-  localparam int unsigned History = PLM_ROUTE_INFLIGHT > 1 ? PLM_ROUTE_INFLIGHT - 1 : 1;
+  localparam int unsigned History = INFLIGHT > 1 ? INFLIGHT - 1 : 1;
 
   logic [History-1:0] room_history_q;
   logic write_allowed;
@@ -133,21 +141,64 @@ module plm_wm_flip_queue
     else room_history_q <= History'({room_history_q, room_o});
   end
 
-  assign write_allowed = room_o || (PLM_ROUTE_INFLIGHT > 1 && room_history_q != '0);
+  assign write_allowed = room_o || (INFLIGHT > 1 && room_history_q != '0);
   assign count_next = (CountW + 1)'(count_q) + (CountW + 1)'(pushed) - (CountW + 1)'(pop_i);
 
   `PLM_ASSERT(RoomContract, clk_i, rst_ni, push_valid_i != '0 |-> write_allowed)
-  `PLM_ASSERT(NoOverflow, clk_i, rst_ni, count_next <= (CountW + 1)'(Depth))
   `PLM_ASSERT(PopWithinCount, clk_i, rst_ni, (CountW + 1)'(pop_i) <= (CountW + 1)'(count_q))
-  `PLM_ASSERT(PopWithinFold, clk_i, rst_ni, 32'(pop_i) <= PLM_WM_FOLD)
-  `PLM_ASSERT(RoomMeansFree, clk_i, rst_ni, room_o |-> 32'(count_q) + PLM_ROOM_MARK <= Depth)
-  `PLM_ASSERT(PointersMatchCount, clk_i, rst_ni, PtrW'(tail_q - head_q) == PtrW'(count_q))
+  `PLM_ASSERT(PopWithinFold, clk_i, rst_ni, 32'(pop_i) <= FOLD)
+  `PLM_PROVE(NoOverflow, clk_i, rst_ni, count_next <= (CountW + 1)'(Depth))
+  `PLM_PROVE(RoomMatchesCount, clk_i, rst_ni, room_q == (32'(count_q) + ROOM_MARK <= Depth))
+  `PLM_PROVE(PointersMatchCount, clk_i, rst_ni, PtrW'(tail_q - head_q) == PtrW'(count_q))
+
+  // Queue the same entries in a plain FIFO, one place per entry in port order
+  entry_t plain_q[Depth];
+
+  always_ff @(posedge clk_i) begin
+    logic [PtrW-1:0] place;
+    place = tail_q;
+    for (int port = 0; port < PORTS; port++) begin
+      if (push_valid_i[port]) begin
+        plain_q[place] <= push_entry_i[port];
+        place = place + 1'b1;
+      end
+    end
+  end
+
+  // List the queued entries from the head, for this check and for the bank's recount
+  logic [Depth-1:0] queued_valid;
+  entry_t queued[Depth];
+
+  always_comb begin
+    logic [PtrW-1:0] place;
+    for (int offset = 0; offset < Depth; offset++) begin
+      place = head_q + PtrW'(offset);
+      queued_valid[offset] = 32'(offset) < 32'(count_q);
+      queued[offset] = entry_q[place[PtrW-1:WayW]][place[WayW-1:0]];
+    end
+  end
+
+  // Compare the head entries and every queued entry with the plain FIFO
+  logic [FOLD-1:0] head_differs;
+  logic [Depth-1:0] entry_differs;
+
+  always_comb begin
+    for (int index = 0; index < FOLD; index++) begin
+      head_differs[index] = head_valid_o[index] && head_o[index] != plain_q[head_q+PtrW'(index)];
+    end
+    for (int offset = 0; offset < Depth; offset++) begin
+      entry_differs[offset] = queued_valid[offset] && queued[offset] != plain_q[head_q+PtrW'(offset)];
+    end
+  end
+
+  `PLM_PROVE(HeadInOrder, clk_i, rst_ni, head_differs == '0)
+  `PLM_PROVE(EntriesInOrder, clk_i, rst_ni, entry_differs == '0)
 `endif
 
   `PLM_ASSERT_INIT(DepthPowerOfTwo, (1 << PtrW) == Depth)
   `PLM_ASSERT_INIT(WaysPowerOfTwo, (1 << WayW) == Ways && Ways > 1 && Rows > 1)
-  `PLM_ASSERT_INIT(PushesFitWays, PLM_ROUTE_K <= Ways)
+  `PLM_ASSERT_INIT(PushesFitWays, PORTS <= Ways)
   `PLM_ASSERT_INIT(MarkFits,
-                   PLM_ROOM_MARK >= PLM_ROUTE_K * PLM_ROUTE_INFLIGHT && PLM_ROOM_MARK < Depth)
+                   ROOM_MARK >= PORTS * INFLIGHT && ROOM_MARK < Depth)
 
 endmodule
