@@ -6,7 +6,13 @@ module plm_wm_bank
   import plm_pkg::*;
   import plm_wm_pkg::*;
   import plm_rx_decode_pkg::*;
-(
+#(
+    parameter int unsigned FIFO_DEPTH = PLM_FLIP_FIFO_DEPTH,
+    parameter int unsigned FOLD = PLM_WM_FOLD,
+    parameter int unsigned PORTS = PLM_ROUTE_K,
+    parameter int unsigned INFLIGHT = PLM_ROUTE_INFLIGHT,
+    parameter int unsigned ROOM_MARK = PLM_ROOM_MARK
+) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
     input  logic                                  arrive_write_i,
@@ -15,7 +21,7 @@ module plm_wm_bank
     input  logic                                  read_i,
     input  plm_wm_addr_t                          read_addr_i,
     output plm_wm_half_t                          read_data_o,
-    input  plm_flip_entry_t                       flip_i        [PLM_ROUTE_K],
+    input  plm_flip_entry_t                       flip_i        [PORTS],
     output logic                                  room_o,
     output logic            [PLM_BLOCK_SLOTS-1:0] pending_o,
     output logic            [ PLM_WM_COUNT_W-1:0] corr_ones_o,
@@ -24,20 +30,20 @@ module plm_wm_bank
 
   localparam int unsigned Ops = PLM_WM_RMW_OPS;
   localparam int unsigned OpW = $clog2(Ops);
-  localparam int unsigned Fold = PLM_WM_FOLD;
-  localparam int unsigned FoldW = PLM_WM_FOLD_W;
+  localparam int unsigned Fold = FOLD;
+  localparam int unsigned FoldW = $clog2(FOLD + 1);
   localparam int unsigned Slots = PLM_BLOCK_SLOTS;
-  localparam int unsigned SlotCountW = $clog2(PLM_FLIP_FIFO_DEPTH + Ops + 1);
+  localparam int unsigned SlotCountW = $clog2(FIFO_DEPTH + Ops + 1);
   localparam int unsigned RamW = PLM_WM_RAM_WIDTH;
   localparam int unsigned PadW = RamW - PLM_WM_HALF_BITS;
   localparam int unsigned FlipsW = $clog2(Fold * PLM_WM_MASK_W + 1);
 
   // Address the incoming flips within the bank
-  logic [PLM_ROUTE_K-1:0] push_valid;
-  plm_wm_entry_t push_entry[PLM_ROUTE_K];
+  logic [PORTS-1:0] push_valid;
+  plm_wm_entry_t push_entry[PORTS];
 
   always_comb begin
-    for (int port = 0; port < PLM_ROUTE_K; port++) begin
+    for (int port = 0; port < PORTS; port++) begin
       push_valid[port] = flip_i[port].valid;
       push_entry[port].addr = plm_wm_addr(flip_i[port].block, flip_i[port].halfrow);
       push_entry[port].byte_index = flip_i[port].byte_index;
@@ -49,7 +55,13 @@ module plm_wm_bank
   plm_wm_entry_t head[Fold];
   logic [FoldW-1:0] pop;
 
-  plm_wm_flip_queue u_queue (
+  plm_wm_flip_queue #(
+      .DEPTH    (FIFO_DEPTH),
+      .FOLD     (FOLD),
+      .PORTS    (PORTS),
+      .INFLIGHT (INFLIGHT),
+      .ROOM_MARK(ROOM_MARK)
+  ) u_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(push_valid),
@@ -297,7 +309,7 @@ module plm_wm_bank
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
       slot_count_d[slot] = slot_count_q[slot];
-      for (int port = 0; port < PLM_ROUTE_K; port++) begin
+      for (int port = 0; port < PORTS; port++) begin
         slot_count_d[slot] = slot_count_d[slot] + SlotCountW'(push_valid[port] &&
             flip_i[port].block == PLM_WM_SLOT_W'(slot));
       end
@@ -330,25 +342,35 @@ module plm_wm_bank
   end
 
   `PLM_ASSERT(OneRequester, clk_i, rst_ni, !(arrive_write_i && read_i))
-  `PLM_ASSERT(OnePortUser, clk_i, rst_ni, $onehot0({arrive_write_i, read_i, write_back, start}))
-  `PLM_ASSERT(StartIntoFreeOp, clk_i, rst_ni, start |-> !op_valid_q[op_tail_q])
-  `PLM_ASSERT(CaptureReading, clk_i, rst_ni,
-              capture_q |-> op_valid_q[capture_index_q] && !op_full_q[capture_index_q])
-  `PLM_ASSERT(WriteAfterCapture, clk_i, rst_ni, write_back |-> op_full_q[op_head_q])
-  `PLM_ASSERT(OpsDistinct, clk_i, rst_ni, op_distinct)
+  `PLM_PROVE(OnePortUser, clk_i, rst_ni,
+             3'(arrive_write_i) + 3'(read_i) + 3'(write_back) + 3'(start) <= 3'd1)
+  `PLM_PROVE(StartIntoFreeOp, clk_i, rst_ni, !start || !op_valid_q[op_tail_q])
+  `PLM_PROVE(CaptureReading, clk_i, rst_ni,
+             !capture_q || (op_valid_q[capture_index_q] && !op_full_q[capture_index_q]))
+  `PLM_PROVE(WriteAfterCapture, clk_i, rst_ni, !write_back || op_full_q[op_head_q])
+  `PLM_PROVE(OpsDistinct, clk_i, rst_ni, op_distinct)
 
 `ifndef SYNTHESIS
+  // Pop only valid head entries
+  logic pop_heads_valid;
+
+  always_comb begin
+    pop_heads_valid = 32'(pop) <= Fold;
+    for (int index = 0; index < Fold; index++) begin
+      if (32'(pop) > index && !head_valid[index]) pop_heads_valid = 1'b0;
+    end
+  end
+
+  `PLM_PROVE(PopValidHeads, clk_i, rst_ni, pop_heads_valid)
+
   // Recount the slots from the FIFO contents and the open operations
   logic [Slots-1:0][SlotCountW-1:0] slot_scan;
 
   always_comb begin
-    int unsigned place;
-    place = 0;
     slot_scan = '0;
-    for (int index = 0; index < PLM_FLIP_FIFO_DEPTH; index++) begin
-      if (32'(index) < 32'(u_queue.count_q)) begin
-        place = (32'(u_queue.head_q) + index) % PLM_FLIP_FIFO_DEPTH;
-        slot_scan[plm_wm_addr_slot(u_queue.entry_q[place/Fold][place%Fold].addr)] += 1'b1;
+    for (int index = 0; index < FIFO_DEPTH; index++) begin
+      if (u_queue.queued_valid[index]) begin
+        slot_scan[plm_wm_addr_slot(u_queue.queued[index].addr)] += 1'b1;
       end
     end
     for (int op = 0; op < Ops; op++) begin
@@ -356,7 +378,37 @@ module plm_wm_bank
     end
   end
 
-  `PLM_ASSERT(SlotCountMatches, clk_i, rst_ni, slot_scan == slot_count_q)
+  `PLM_PROVE(SlotCountMatches, clk_i, rst_ni, slot_scan == slot_count_q)
+
+  // Look for a queued or open flip of the half-row that arrives
+  // An arrival overwrites the half-row, so a flip still waiting for it would be lost.
+  logic [FIFO_DEPTH-1:0] queued_arrival_row;
+  logic [Ops-1:0] open_arrival_row;
+
+  always_comb begin
+    for (int index = 0; index < FIFO_DEPTH; index++) begin
+      queued_arrival_row[index] = u_queue.queued_valid[index] &&
+          u_queue.queued[index].addr == arrive_addr_i;
+    end
+    for (int op = 0; op < Ops; op++) begin
+      open_arrival_row[op] = op_valid_q[op] && op_addr_q[op] == arrive_addr_i;
+    end
+  end
+
+  // Keep the open operations in ring order, with only the newest one still reading
+  logic [OpW-1:0] op_newest;
+
+  assign op_newest = op_tail_q - 1'b1;
+
+  `PLM_PROVE(OpsFromHead, clk_i, rst_ni, op_valid_q == '0 || op_valid_q[op_head_q])
+  `PLM_PROVE(OpsFillRing, clk_i, rst_ni,
+             (op_head_q == op_tail_q) == (op_valid_q == '0 || op_valid_q == '1))
+  `PLM_PROVE(ReadingOpCaptured, clk_i, rst_ni,
+             (op_valid_q & ~op_full_q) == '0 || (capture_q && capture_index_q == op_newest &&
+             (op_valid_q & ~op_full_q) == Ops'(1 << op_newest)))
+
+  `PLM_PROVE(ArrivalRowQuiet, clk_i, rst_ni,
+             !arrive_write_i || (queued_arrival_row == '0 && open_arrival_row == '0))
 `endif
 
   `PLM_ASSERT_INIT(TwoOps, Ops == 2)

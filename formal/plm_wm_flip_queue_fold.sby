@@ -1,0 +1,26 @@
+# Flip FIFO fold in the window memory bank, FIFO_DEPTH 8, FOLD 2, PORTS 2, INFLIGHT 2, ROOM_MARK 4
+
+[options]
+mode bmc
+depth 10
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --no-synthesis-define -D FORMAL -I . -G FIFO_DEPTH=8 -G FOLD=2 -G PORTS=2 -G INFLIGHT=2 -G ROOM_MARK=4 plm_pkg.sv plm_gf_pkg.sv plm_wm_pkg.sv plm_rx_decode_pkg.sv plm_ram_sp.sv plm_wm_flip_queue.sv plm_wm_bank.sv plm_wm_flip_queue_fold_props.sv --top plm_wm_flip_queue_fold_props
+prep -top plm_wm_flip_queue_fold_props
+memory_map
+opt -fast
+async2sync
+
+[files]
+rtl/common/plm_assert.svh
+rtl/common/plm_ram_sp.sv
+rtl/pkg/plm_pkg.sv
+rtl/pkg/plm_gf_pkg.sv
+rtl/rx/plm_wm_pkg.sv
+rtl/rx/plm_rx_decode_pkg.sv
+rtl/rx/plm_wm_flip_queue.sv
+rtl/rx/plm_wm_bank.sv
+formal/plm_wm_flip_queue_fold_props.sv
