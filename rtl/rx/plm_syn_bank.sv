@@ -5,7 +5,12 @@
 module plm_syn_bank
   import plm_pkg::*;
   import plm_rx_decode_pkg::*;
-(
+#(
+    parameter int unsigned FIFO_DEPTH = PLM_UPD_FIFO_DEPTH,
+    parameter int unsigned WRITES = PLM_STORE_K,
+    parameter int unsigned INFLIGHT = PLM_STORE_INFLIGHT,
+    parameter int unsigned ROOM_MARK = PLM_STORE_ROOM_MARK
+) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
     input  logic                                clear_i,
@@ -31,8 +36,8 @@ module plm_syn_bank
   localparam int unsigned RamDepth = 1 << RamAddrW;
   localparam int unsigned RamWidth = $bits(plm_syn_t);
   localparam int unsigned MacroWidth = 64;
-  localparam int unsigned Depth = PLM_UPD_FIFO_DEPTH;
-  localparam int unsigned Writes = PLM_STORE_K;
+  localparam int unsigned Depth = FIFO_DEPTH;
+  localparam int unsigned Writes = WRITES;
   localparam int unsigned ColumnW = $clog2(Writes);
   localparam int unsigned Columns = 1 << ColumnW;
   localparam int unsigned PointerW = $clog2(Depth);
@@ -323,7 +328,7 @@ module plm_syn_bank
       write_ptr_q <= write_ptr_q + pointer_t'(write_count);
       read_ptr_q <= read_ptr_q + pointer_t'(serve_head);
       fill_q <= fill_d;
-      room_q <= fill_d <= fill_t'(Depth - PLM_STORE_ROOM_MARK);
+      room_q <= fill_d <= fill_t'(Depth - ROOM_MARK);
     end
   end
 
@@ -484,6 +489,34 @@ module plm_syn_bank
         (write_valid_q && write_q.key == writeback_q.key);
   end
 
+  // Queue the same updates in a plain FIFO, one place per update in port order
+  entry_t plain_q[Depth];
+  fill_t valid_count;
+  logic [Depth-1:0] entry_differs;
+
+  always_ff @(posedge clk_i) begin
+    pointer_t place;
+    place = write_ptr_q;
+    for (int unsigned port = 0; port < Writes; port++) begin
+      if (upd_i[port].valid) begin
+        plain_q[place] <= {upd_i[port].key, upd_i[port].value};
+        place = place + 1'b1;
+      end
+    end
+  end
+
+  // Compare every held entry with the plain FIFO, and count the held entries
+  always_comb begin
+    pointer_t place;
+    valid_count = '0;
+    for (int unsigned offset = 0; offset < Depth; offset++) begin
+      place = read_ptr_q + pointer_t'(offset);
+      entry_differs[offset] = fifo_valid_q[place] != (32'(offset) < 32'(fill_q)) ||
+          (fifo_valid_q[place] && fifo_q[place] != plain_q[place]);
+      valid_count = valid_count + fill_t'(fifo_valid_q[offset]);
+    end
+  end
+
   // Recount the slots from the FIFO, the registers and the stages
   always_comb begin
     count_check = '0;
@@ -509,11 +542,11 @@ module plm_syn_bank
     end
   end
 
-  `PLM_ASSERT(FifoNoOverflow, clk_i, rst_ni, 32'(fill_q) + 32'(write_count) <= Depth)
+  `PLM_PROVE(FifoNoOverflow, clk_i, rst_ni, 32'(fill_q) + 32'(write_count) <= Depth)
   `PLM_ASSERT(FifoWriteWithinMark, clk_i, rst_ni,
-              write_count != '0 |-> room_q || room_low_cycles < PLM_STORE_INFLIGHT - 1)
-  `PLM_ASSERT(FifoFillMatchesValid, clk_i, rst_ni, 32'(fill_q) == 32'($countones(fifo_valid_q)))
-  `PLM_ASSERT(FifoHeadValidWhenFilled, clk_i, rst_ni, fill_q != '0 |-> head_valid)
+              write_count != '0 |-> room_q || room_low_cycles < INFLIGHT - 1)
+  `PLM_PROVE(FifoFillMatchesValid, clk_i, rst_ni, fill_q == valid_count)
+  `PLM_PROVE(FifoHeadValidWhenFilled, clk_i, rst_ni, fill_q == '0 || head_valid)
   `PLM_ASSERT(UpdateKeyInRange, clk_i, rst_ni, port_key_out_of_range == '0)
   `PLM_ASSERT(UpdatePortsPacked, clk_i, rst_ni, port_gap == '0)
   `PLM_ASSERT(SparePortsUnused, clk_i, rst_ni, spare_port_valid == '0)
@@ -528,18 +561,21 @@ module plm_syn_bank
   `PLM_ASSERT(WritebackServedInTime, clk_i, rst_ni, writeback_wait < 3)
   `PLM_ASSERT(WritebackKeyInRange, clk_i, rst_ni,
               writeback_i.valid |-> 32'(writeback_i.key.row) < PLM_STORE_ROWS)
-  `PLM_ASSERT(PlainWritebackAlone, clk_i, rst_ni,
-              writeback_valid_q && writeback_plain_q |-> !writeback_key_pending)
+  `PLM_PROVE(PlainWritebackAlone, clk_i, rst_ni,
+             !(writeback_valid_q && writeback_plain_q) || !writeback_key_pending)
   `PLM_ASSERT(
       IssueNotWrittenBack, clk_i, rst_ni,
       issue_i |-> !(writeback_valid_q && writeback_q.key == issue_key_i) && !(writeback_i.valid && writeback_i.key == issue_key_i) && !(read_valid_q && read_plain_q && read_q.key == issue_key_i))
   `PLM_ASSERT(IssueKeyInRange, clk_i, rst_ni, issue_i |-> 32'(issue_key_i.row) < PLM_STORE_ROWS)
   `PLM_ASSERT(ClearedSlotIdle, clk_i, rst_ni,
               clear_i |-> count_q[clear_slot_i] == '0 && count_d[clear_slot_i] == '0)
-  `PLM_ASSERT(CountMatchesContents, clk_i, rst_ni, count_q == count_check)
+  `PLM_PROVE(CountMatchesContents, clk_i, rst_ni, count_q == count_check)
+  `PLM_PROVE(FifoInOrder, clk_i, rst_ni, entry_differs == '0)
+  `PLM_PROVE(PointersMatchFill, clk_i, rst_ni, pointer_t'(write_ptr_q - read_ptr_q) == pointer_t'(fill_q))
+  `PLM_PROVE(RoomMatchesFill, clk_i, rst_ni, room_q == (32'(fill_q) + ROOM_MARK <= Depth))
   `PLM_ASSERT_INIT(FifoDepthPowerOfTwo, Depth == (1 << PointerW))
   `PLM_ASSERT_INIT(FifoColumnsEven, Depth % Columns == 0)
-  `PLM_ASSERT_INIT(MarkBelowDepth, PLM_STORE_ROOM_MARK < Depth)
+  `PLM_ASSERT_INIT(MarkBelowDepth, ROOM_MARK < Depth)
   `PLM_ASSERT_INIT(StorePortsFit, Writes <= PLM_ROUTE_K)
   `PLM_ASSERT_INIT(RowsFitMacro, PLM_STORE_ROWS <= (1 << PLM_STORE_ROW_W))
 `endif
