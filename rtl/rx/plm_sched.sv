@@ -7,7 +7,10 @@ module plm_sched
   import plm_rx_decode_pkg::*;
 #(
     parameter int unsigned ISSUE_TO_RETIRE = 20,
-    parameter int unsigned DEADLINE_MARGIN = 4
+    parameter int unsigned DEADLINE_MARGIN = 4,
+    parameter int unsigned WORDS = PLM_WORDS,
+    parameter int unsigned GROUP_CYCLES = PLM_GROUP_CYCLES,
+    parameter int unsigned CREDITS = PLM_ROUTER_FIFO_DEPTH
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
@@ -33,12 +36,12 @@ module plm_sched
   // The next boundary is assumed at cycle 449, one early as after a slip. A group issued in
   // cycle t retires in cycle t + 1 + ISSUE_TO_RETIRE plus the router backlog, and must retire by
   // cycle 448 so that the loop reads empty at that boundary.
-  localparam int unsigned IssueLimit = PLM_WORDS - 3 - ISSUE_TO_RETIRE - DEADLINE_MARGIN;
+  localparam int unsigned IssueLimit = WORDS - 3 - ISSUE_TO_RETIRE - DEADLINE_MARGIN;
 
-  localparam int unsigned CycleW = $clog2(PLM_WORDS + 1);
+  localparam int unsigned CycleW = $clog2(WORDS + 1);
   localparam int unsigned CreditW = PLM_ROUTER_FIFO_W;
-  localparam int unsigned InflightW = $clog2(PLM_ROUTER_FIFO_DEPTH + ISSUE_TO_RETIRE + 1);
-  localparam int unsigned PairGroups = PLM_GROUP_CYCLES;
+  localparam int unsigned InflightW = $clog2(CREDITS + ISSUE_TO_RETIRE + 1);
+  localparam int unsigned PairGroups = GROUP_CYCLES;
   localparam int unsigned SkipW = $clog2(2 * PLM_WIN_PAIRS * PairGroups + 1);
   localparam int unsigned DeadlineW = CycleW + 1;
   localparam plm_group_t LastGroup = plm_group_t'(PairGroups - 1);
@@ -209,7 +212,7 @@ module plm_sched
       pairs_left_q <= '0;
       slot_q <= '0;
       group_q <= '0;
-      credits_q <= CreditW'(PLM_ROUTER_FIFO_DEPTH);
+      credits_q <= CreditW'(CREDITS);
       inflight_q <= '0;
       loop_empty_q <= 1'b1;
       inflight_slot_q <= '0;
@@ -257,19 +260,23 @@ module plm_sched
   assign pass_busy_o = state_q != SCHED_IDLE;
 
   `PLM_ASSERT(PassesInRange, clk_i, rst_ni, boundary_i |-> 32'(passes_i) <= PLM_WIN_PAIRS)
-  `PLM_ASSERT(PairsLeftInRange, clk_i, rst_ni, 32'(pairs_left_q) <= PLM_WIN_PAIRS)
-  `PLM_ASSERT(GroupInRange, clk_i, rst_ni, group_q <= LastGroup)
-  `PLM_ASSERT(IssueWithCredit, clk_i, rst_ni, issue |-> credits_q != '0)
-  `PLM_ASSERT(CreditsInRange, clk_i, rst_ni, 32'(credits_q) <= PLM_ROUTER_FIFO_DEPTH)
+  `PLM_PROVE(PairsLeftInRange, clk_i, rst_ni, 32'(pairs_left_q) <= PLM_WIN_PAIRS)
+  `PLM_PROVE(GroupInRange, clk_i, rst_ni, group_q <= LastGroup)
+  `PLM_PROVE(IssueWithCredit, clk_i, rst_ni, !issue || credits_q != '0)
+  `PLM_PROVE(CreditsInRange, clk_i, rst_ni, 32'(credits_q) <= CREDITS)
   `PLM_ASSERT(CreditReturnOwed, clk_i, rst_ni,
-              credit_return_i |-> 32'(credits_q) < PLM_ROUTER_FIFO_DEPTH)
+              credit_return_i |-> 32'(credits_q) < CREDITS)
   `PLM_ASSERT(RetireOwed, clk_i, rst_ni, retire_i |-> inflight_q != '0)
   `PLM_ASSERT(InflightBounded, clk_i, rst_ni, inflight_q != '1)
-  `PLM_ASSERT(PairStartsEmpty, clk_i, rst_ni, issue && pair_start |-> inflight_q == '0)
+
+  // Read a new pair, and the first pair of a pass, only with no group in flight
+  `PLM_PROVE(PairStartsEmpty, clk_i, rst_ni, !(issue && pair_start) || inflight_q == '0)
+  `PLM_PROVE(EmptyMatchesInflight, clk_i, rst_ni, loop_empty_q == (inflight_q == '0))
+  `PLM_PROVE(PairWithinPass, clk_i, rst_ni, !issue || (pairs_left_q != '0 && cycle_q != CycleMax))
   `PLM_ASSERT(SkipPendingBounded, clk_i, rst_ni,
               skip_pending_q <= SkipW'(2 * PLM_WIN_PAIRS * PairGroups))
   `PLM_ASSERT_INIT(
       DeadlineLeavesPass,
-      IssueLimit > PLM_WIN_PAIRS * PLM_GROUP_CYCLES + PLM_WIN_PAIRS * (ISSUE_TO_RETIRE + 2))
+      IssueLimit > PLM_WIN_PAIRS * GROUP_CYCLES + PLM_WIN_PAIRS * (ISSUE_TO_RETIRE + 2))
 
 endmodule
