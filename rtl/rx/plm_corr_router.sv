@@ -423,7 +423,7 @@ module plm_corr_router
       target = a_q[candidate].target;
       upper = target >= target_t'(PLM_HALF_BITS);
       half_target = upper ? target - target_t'(PLM_HALF_BITS) : target;
-      store_bank[candidate] = target[PLM_BANK_W-1:0];
+      store_bank[candidate] = plm_store_bank(target);
       row_byte[candidate] = PLM_FLIP_BYTE_W'(half_target >> $clog2(PLM_FLIP_MASK_W));
       if (a_q[candidate].part) begin
         halfrow = {a_info_q.group, PLM_LANE_W'(candidate / PLM_T_MAX), upper};
@@ -577,7 +577,7 @@ module plm_corr_router
         plm_syn_t value;
         for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
           hit[candidate] = store_now[candidate] &&
-              b_q[candidate].target[PLM_BANK_W-1:0] == PLM_BANK_W'(bank) &&
+              plm_store_bank(b_q[candidate].target) == PLM_BANK_W'(bank) &&
               b_q[candidate].store_place.slot == slot_t'(slot);
         end
         for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
@@ -587,7 +587,7 @@ module plm_corr_router
         row  = '0;
         for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
           if (hit[candidate]) begin
-            row = row | b_q[candidate].target[TargetW-1:PLM_BANK_W];
+            row = row | plm_store_row(b_q[candidate].target);
           end
         end
         value = '0;

@@ -93,7 +93,7 @@ package plm_rx_decode_pkg;
     plm_dec_result_t [PLM_NDEC-1:0]   result;
   } plm_dec_group_t;
 
-  // Write-back of a decoded group, lane l goes to bank 8 (group mod 4) + l
+  // Write-back of a decoded group, lane l goes to the store bank of codeword 8 group + l
   // A plain lane writes value; any other valid lane adds value into the stored entry.
   typedef struct packed {
     logic                    valid;

@@ -34,7 +34,6 @@ module plm_syn_store
   localparam int unsigned Banks = PLM_STORE_BANKS;
   localparam int unsigned Lanes = PLM_RX_ROW_LANES;
   localparam int unsigned Rows = PLM_STORE_ROWS;
-  localparam int unsigned QuarterW = $clog2(PLM_GROUP_BANKS);
   localparam int unsigned BankCountW = $clog2(Rows + 1);
   localparam int unsigned SumBanks = 4;
   localparam int unsigned Partials = Banks / SumBanks;
@@ -44,17 +43,17 @@ module plm_syn_store
   localparam logic [PLM_PAIR_SLOT_W:0] DepartingStep = 2;
 
   typedef logic [PLM_BANK_W-1:0] bank_t;
-  typedef logic [QuarterW-1:0] quarter_t;
+  typedef logic [PLM_ROW_W-1:0] codeword_t;
   typedef logic [BankCountW-1:0] bank_count_t;
   typedef logic [PartialW-1:0] partial_t;
 
-  // Banks of a group are eight in a row, the row is the group over four
-  function automatic bank_t group_bank(quarter_t quarter, logic [PLM_LANE_W-1:0] lane);
-    return bank_t'(quarter) * bank_t'(PLM_NDEC) + bank_t'(lane);
+  // Store bank of each lane of a group, all lanes share one row
+  function automatic bank_t group_bank(plm_group_t group, logic [PLM_LANE_W-1:0] lane);
+    return plm_store_bank({group, lane});
   endfunction
 
   function automatic plm_store_row_t group_row(plm_group_t group);
-    return plm_store_row_t'(group >> QuarterW);
+    return plm_store_row({group, PLM_LANE_W'(0)});
   endfunction
 
   // Count the ones of a bank's rows in a balanced tree
@@ -113,10 +112,10 @@ module plm_syn_store
       arrive_op[bank] = '0;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         if (arrive_upd_i[lane].valid &&
-            arrive_upd_i[lane].codeword[PLM_BANK_W-1:0] == PLM_BANK_W'(bank)) begin
+            plm_store_bank(arrive_upd_i[lane].codeword) == PLM_BANK_W'(bank)) begin
           arrive_op[bank].valid = 1'b1;
           arrive_op[bank].key.slot = arrival_slot;
-          arrive_op[bank].key.row = plm_store_row_t'(arrive_upd_i[lane].codeword >> PLM_BANK_W);
+          arrive_op[bank].key.row = plm_store_row(arrive_upd_i[lane].codeword);
           arrive_op[bank].value = arrive_upd_i[lane].value;
         end
       end
@@ -125,16 +124,16 @@ module plm_syn_store
       issue_read[bank] = 1'b0;
     end
     for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
-      issue_read[group_bank(quarter_t'(issue_group_i), PLM_LANE_W'(lane))] = issue_i;
+      issue_read[group_bank(issue_group_i, PLM_LANE_W'(lane))] = issue_i;
       writeback_op[group_bank(
-        quarter_t'(writeback_i.group), PLM_LANE_W'(lane)
+        writeback_i.group, PLM_LANE_W'(lane)
       )] =
       '{
           valid: writeback_i.valid && writeback_i.lane_valid[lane],
           key: writeback_key,
           value: writeback_i.value[lane]
       };
-      writeback_plain[group_bank(quarter_t'(writeback_i.group), PLM_LANE_W'(lane))] =
+      writeback_plain[group_bank(writeback_i.group, PLM_LANE_W'(lane))] =
           writeback_i.plain[lane];
     end
   end
@@ -188,7 +187,7 @@ module plm_syn_store
 
   // Register the issued group's data from its eight banks
   logic issue_q;
-  quarter_t issue_quarter_q;
+  plm_group_t issue_group_q;
   logic issue_valid_q;
   plm_syn_t issue_data_q[PLM_NDEC];
   logic [PLM_NDEC-1:0] issue_merged_q;
@@ -196,18 +195,18 @@ module plm_syn_store
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_q <= 1'b0;
-      issue_quarter_q <= '0;
+      issue_group_q <= '0;
       issue_valid_q <= 1'b0;
       issue_merged_q <= '0;
       for (int unsigned lane = 0; lane < PLM_NDEC; lane++) issue_data_q[lane] <= '0;
     end else begin
       issue_q <= issue_i;
-      if (issue_i) issue_quarter_q <= quarter_t'(issue_group_i);
+      if (issue_i) issue_group_q <= issue_group_i;
       issue_valid_q <= issue_q;
       if (issue_q) begin
         for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
-          issue_data_q[lane] <= bank_issue_data[group_bank(issue_quarter_q, PLM_LANE_W'(lane))];
-          issue_merged_q[lane] <= bank_issue_merged[group_bank(issue_quarter_q, PLM_LANE_W'(lane))];
+          issue_data_q[lane] <= bank_issue_data[group_bank(issue_group_q, PLM_LANE_W'(lane))];
+          issue_merged_q[lane] <= bank_issue_merged[group_bank(issue_group_q, PLM_LANE_W'(lane))];
         end
       end
     end
@@ -328,13 +327,110 @@ module plm_syn_store
 
   `PLM_ASSERT(
       ArrivalLanesApart, clk_i, rst_ni,
-      arrive_upd_i[0].valid && arrive_upd_i[1].valid |-> arrive_upd_i[0].codeword[PLM_BANK_W-1:0] != arrive_upd_i[1].codeword[PLM_BANK_W-1:0])
+      arrive_upd_i[0].valid && arrive_upd_i[1].valid |-> plm_store_bank(arrive_upd_i[0].codeword) != plm_store_bank(arrive_upd_i[1].codeword))
   `PLM_ASSERT(RowZeroOnFirstLane, clk_i, rst_ni,
               !(arrive_upd_i[1].valid && arrive_upd_i[1].codeword == '0))
   `PLM_ASSERT(ArrivalCodewordInRange, clk_i, rst_ni,
               arrive_upd_i[0].valid |-> 32'(arrive_upd_i[0].codeword) < PLM_N)
   `PLM_ASSERT(IssueGroupInRange, clk_i, rst_ni, issue_i |-> 32'(issue_group_i) < PLM_GROUP_CYCLES)
   `PLM_ASSERT(BoundaryAfterSummary, clk_i, rst_ni, boundary_i |-> !summary_pending_q && !capture_q)
+  // Interleave checks over every codeword
+  // Each scan is linear and keeps a bank mask, to stay within the constant evaluation limits.
+  function automatic logic group_lanes_apart();
+    logic [Banks-1:0] seen;
+    group_lanes_apart = 1'b1;
+    for (int unsigned group = 0; group < PLM_GROUP_CYCLES; group++) begin
+      seen = '0;
+      for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
+        if (seen[group_bank(plm_group_t'(group), PLM_LANE_W'(lane))]) group_lanes_apart = 1'b0;
+        seen[group_bank(plm_group_t'(group), PLM_LANE_W'(lane))] = 1'b1;
+      end
+    end
+  endfunction
+
+  // Group g takes the aligned block 8 ((g mod 4) XOR q[4:3]) and lane i bank i XOR q[2:0]
+  function automatic logic group_banks_aligned();
+    int unsigned row;
+    int unsigned block;
+    group_banks_aligned = 1'b1;
+    for (int unsigned group = 0; group < PLM_GROUP_CYCLES; group++) begin
+      row = group / PLM_GROUP_BANKS;
+      block = (group % PLM_GROUP_BANKS) ^ (row / PLM_NDEC);
+      for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
+        if (32'(group_bank(plm_group_t'(group), PLM_LANE_W'(lane))) !=
+            PLM_NDEC * block + (lane ^ (row % PLM_NDEC))) begin
+          group_banks_aligned = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  // Groups issued one and two apart, also across the end of a pair, read other banks
+  function automatic logic issue_banks_apart();
+    logic [Banks-1:0] banks[PLM_GROUP_CYCLES];
+    plm_group_t later;
+    issue_banks_apart = 1'b1;
+    for (int unsigned group = 0; group < PLM_GROUP_CYCLES; group++) begin
+      banks[group] = '0;
+      for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
+        banks[group][group_bank(plm_group_t'(group), PLM_LANE_W'(lane))] = 1'b1;
+      end
+    end
+    for (int unsigned group = 0; group < PLM_GROUP_CYCLES; group++) begin
+      for (int unsigned distance = 1; distance < 3; distance++) begin
+        later = plm_group_t'((group + distance) % PLM_GROUP_CYCLES);
+        if ((banks[group] & banks[later]) != '0) issue_banks_apart = 1'b0;
+      end
+    end
+  endfunction
+
+  // The two rows that arrive in one cycle are consecutive codewords
+  function automatic logic arrival_banks_apart();
+    arrival_banks_apart = 1'b1;
+    for (int unsigned codeword = 0; codeword + 1 < PLM_N; codeword++) begin
+      if (plm_store_bank(codeword_t'(codeword)) == plm_store_bank(codeword_t'(codeword + 1))) begin
+        arrival_banks_apart = 1'b0;
+      end
+    end
+  endfunction
+
+  // The codewords of one residue mod 32 are the targets of one line lane's row-part bits
+  function automatic logic lane_targets_apart();
+    logic [Banks-1:0] seen;
+    lane_targets_apart = 1'b1;
+    for (int unsigned residue = 0; residue < Banks; residue++) begin
+      seen = '0;
+      for (int unsigned row = 0; row < Rows; row++) begin
+        if (seen[plm_store_bank(codeword_t'(Banks * row + residue))]) lane_targets_apart = 1'b0;
+        seen[plm_store_bank(codeword_t'(Banks * row + residue))] = 1'b1;
+      end
+    end
+  endfunction
+
+  // Every bank holds exactly Rows codewords a slot, at the rows the inverse gives back
+  function automatic logic banks_filled();
+    int unsigned count[Banks];
+    bank_t bank;
+    plm_store_row_t row;
+    banks_filled = 1'b1;
+    for (int unsigned index = 0; index < Banks; index++) count[index] = 0;
+    for (int unsigned codeword = 0; codeword < PLM_N; codeword++) begin
+      bank = plm_store_bank(codeword_t'(codeword));
+      row = plm_store_row(codeword_t'(codeword));
+      count[bank]++;
+      if (32'(row) >= Rows || 32'(plm_store_codeword(bank, row)) != codeword) banks_filled = 1'b0;
+    end
+    for (int unsigned index = 0; index < Banks; index++) begin
+      if (count[index] != Rows) banks_filled = 1'b0;
+    end
+  endfunction
+
+  `PLM_ASSERT_INIT(GroupLanesApart, group_lanes_apart())
+  `PLM_ASSERT_INIT(GroupBanksAligned, group_banks_aligned())
+  `PLM_ASSERT_INIT(IssueBanksApart, issue_banks_apart())
+  `PLM_ASSERT_INIT(ArrivalBanksApart, arrival_banks_apart())
+  `PLM_ASSERT_INIT(LaneTargetsApart, lane_targets_apart())
+  `PLM_ASSERT_INIT(BanksFilled, banks_filled())
   `PLM_ASSERT_INIT(TotalFitsPort, TotalW <= PLM_SLOT_CNT_W)
   `PLM_ASSERT_INIT(ReadLatencyTwo, PLM_STORE_READ_LATENCY == 2)
   `PLM_ASSERT_INIT(EightPartials, Partials == 8)
