@@ -102,7 +102,7 @@ module plm_tb_syn_check
       for (int unsigned bank = 0; bank < StoreBanks; bank++) begin
         for (int unsigned entry = 0; entry < PLM_ROUTE_K; entry++) begin
           if (upd_i[bank][entry].valid) begin
-            codeword = StoreBanks * 32'(upd_i[bank][entry].key.row) + bank;
+            codeword = 32'(plm_store_codeword(PLM_BANK_W'(bank), upd_i[bank][entry].key.row));
             shadow[upd_i[bank][entry].key.slot][codeword] ^= upd_i[bank][entry].value;
           end
         end

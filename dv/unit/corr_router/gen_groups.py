@@ -7,7 +7,7 @@ import sys
 
 import numpy as np
 
-from router_ref import GROUPS, HALF, N, NDEC, PAIR_SLOTS, STORE_BANKS, T_MAX, Group, Lane, expected, gf, pack
+from router_ref import GROUPS, HALF, N, NDEC, PAIR_SLOTS, STORE_BANKS, T_MAX, Group, Lane, bank_codewords, expected, gf, pack
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
@@ -83,7 +83,7 @@ class Source:
         # Four positions a lane, every one in one store bank
         group = self.header(gf.CODE_T4)
         bank = int(self.rng.integers(STORE_BANKS))
-        choices = [bank + STORE_BANKS * row for row in range(N // STORE_BANKS)]
+        choices = bank_codewords(bank)
         choices += [N + choice for choice in choices]
         for _ in range(NDEC):
             group.lanes.append(self.corrected(self.rng.choice(choices, size=T_MAX, replace=False), gf.CODE_T4))

@@ -87,6 +87,25 @@ def read_stimulus(path):
     return groups
 
 
+def store_bank(codeword):
+    """Store bank of a codeword: its low five bits XOR its row of 32."""
+    return (codeword % STORE_BANKS) ^ (codeword // STORE_BANKS)
+
+
+def store_row(codeword):
+    return codeword // STORE_BANKS
+
+
+def store_codeword(bank, row):
+    """Codeword held in a row of a store bank."""
+    return STORE_BANKS * row + (bank ^ row)
+
+
+def bank_codewords(bank):
+    """The codewords one store bank holds, in row order."""
+    return [store_codeword(bank, row) for row in range(N // STORE_BANKS)]
+
+
 def flip_bank(block, halfrow):
     return (halfrow + 16 * (block % 2)) % FLIP_BANKS
 
@@ -121,14 +140,14 @@ def expected(group, store_k, flip_k):
         for position in lane.positions:
             if position < N:
                 # Bit B(j-1)[p][r] is position 480 + r of codeword p of pair j-1
-                key = (position % STORE_BANKS, (group.slot - 1) % PAIR_SLOTS, position // STORE_BANKS)
+                key = (store_bank(position), (group.slot - 1) % PAIR_SLOTS, store_row(position))
                 delta = pack(gf.POS_SYN[N + codeword])
                 flip_key = (group.older, 2 * position + (codeword >= HALF), (codeword % HALF) // 8)
                 column_flips[flip_key] = column_flips.get(flip_key, 0) | 1 << (codeword % 8)
             else:
                 # Bit B(j)[r][q] is position r of codeword q of pair j+1
                 target = position - N
-                key = (target % STORE_BANKS, (group.slot + 1) % PAIR_SLOTS, target // STORE_BANKS)
+                key = (store_bank(target), (group.slot + 1) % PAIR_SLOTS, store_row(target))
                 delta = pack(gf.POS_SYN[codeword])
                 row_flips.append((group.newer, 2 * codeword + (target >= HALF), (target % HALF) // 8,
                                   1 << (target % 8)))

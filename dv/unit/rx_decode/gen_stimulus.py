@@ -12,10 +12,12 @@ import time
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "corr_router"))
 
 from plm_model import channel, frame, gf  # noqa: E402
 from plm_model.frame import FrameFields  # noqa: E402
 from plm_model.window import RxBlock, WindowDecoder  # noqa: E402
+from router_ref import bank_codewords, store_bank, store_codeword, store_row  # noqa: E402
 
 N = frame.N
 M = gf.M
@@ -96,9 +98,10 @@ def plant(received, codes, rng):
             for lane in range(8):
                 for index in (lane, lane + 7):
                     columns.setdefault(index, []).append(240 + lane)
+            rows = bank_codewords(5)
             for index, hit in sorted(columns.items()):
                 spare = [20 + index, 60 + index, 350 + index, 420 + index]
-                cells += overload(t, 5 + 32 * index, hit, spare)
+                cells += overload(t, rows[index], hit, spare)
         elif name == "burst":
             # A random 512-bit run inside one line word
             start = 480 * 300 + 17
@@ -142,7 +145,7 @@ def plant_dense(received, sent, codes, block, groups, last, banks, split, budget
     codewords = list(range(8 * groups)) + list(range(N - 8 * last, N))
     in_row = t - t // 2 if split else t
     in_column = t - in_row
-    lines = [list(range(bank, N, 32)) for bank in banks]
+    lines = [bank_codewords(bank) for bank in banks]
     newer = received[block]
     older = received[block - 1]
     newer[codewords] = sent[block][codewords]
@@ -194,7 +197,8 @@ def plant_writeback(received, sent, codes, block, groups):
     cells = []
     for index, row in enumerate(sources):
         target = targets[index % len(targets)]
-        columns = [target] + [target + STORE_BANKS * (1 + (index * 3 + extra) % 14) for extra in range(t_source - 1)]
+        rows = [(store_row(target) + 1 + (index * 3 + extra) % 14) % (N // STORE_BANKS) for extra in range(t_source - 1)]
+        columns = [target] + [store_codeword(store_bank(target), row) for row in rows]
         cells += [(block - 1, row, column) for column in columns]
     for target in targets:
         cells += [(block, target, 250 + 11 * target + 17 * error) for error in range(t_target)]
@@ -204,13 +208,14 @@ def plant_writeback(received, sent, codes, block, groups):
 
 
 def plant_crowd(received, sent, block, first_group, bank):
-    """Three consecutive groups of pair block whose corrections crowd one store and one window bank.
+    """Three consecutive groups of pair block whose corrections crowd one store bank.
 
     Every error lies in the column part, in a row of B(block-1) of the given store bank, so each
-    crossing update goes to that bank of the older pair and each flip to one half-row bank. The
-    groups carry 4, 8 and 15 distinct entries. Returns the planted cells.
+    crossing update goes to that bank of the older pair. The groups carry 4, 8 and 15 distinct
+    entries. The rows of one store bank differ mod 16, so their flips spread over as many window
+    banks. Returns the planted cells.
     """
-    rows = [bank + STORE_BANKS * k for k in range(N // STORE_BANKS)]
+    rows = bank_codewords(bank)
     lanes_used = [(4, 1), (8, 1), (8, 2)]
     codewords = list(range(8 * first_group, 8 * first_group + 24))
     clear_lines(received, sent, block - 1, columns=codewords)
@@ -280,13 +285,13 @@ def group_steps(positions, older_slot, newer_slot, k):
                 if place < 0:
                     continue
                 if place < N:
-                    store.setdefault(place % STORE_BANKS, set()).add(("older", place))
+                    store.setdefault(store_bank(place), set()).add(("older", place))
                     halfrow = 2 * place + int(codeword >= N // 2)
                     bank = (halfrow + 16 * (older_slot % 2)) % FLIP_BANKS
                     window.setdefault(bank, set()).add(("older", halfrow, codeword % (N // 2) // 8))
                 else:
                     column = place - N
-                    store.setdefault(column % STORE_BANKS, set()).add(("newer", column))
+                    store.setdefault(store_bank(column), set()).add(("newer", column))
                     halfrow = 2 * codeword + int(column >= N // 2)
                     bank = (halfrow + 16 * (newer_slot % 2)) % FLIP_BANKS
                     window.setdefault(bank, set()).add(("newer", halfrow, column))

@@ -145,7 +145,7 @@ module plm_rx_decode_tb;
       for (int unsigned bank = 0; bank < Banks; bank++) begin
         for (int unsigned entry = 0; entry < K; entry++) begin
           if (dut.upd[bank][entry].valid) begin
-            codeword = Banks * 32'(dut.upd[bank][entry].key.row) + bank;
+            codeword = 32'(plm_store_codeword(PLM_BANK_W'(bank), dut.upd[bank][entry].key.row));
             if (codeword >= PLM_N) begin
               report_error($sformatf(
                            "period %0d cycle %0d: update of codeword %0d on bank %0d",
@@ -224,8 +224,8 @@ module plm_rx_decode_tb;
       slots_compared++;
       wrong = 0;
       for (int unsigned codeword = 0; codeword < PLM_N; codeword++) begin
-        bank = codeword % Banks;
-        row = codeword / Banks;
+        bank = 32'(plm_store_bank(PLM_ROW_W'(codeword)));
+        row = 32'(plm_store_row(PLM_ROW_W'(codeword)));
         stored = nonzero_image[bank][slot][row] ?
             ram_image[bank][slot%Macros][SlotRows*(slot/Macros)+row] : '0;
         if (stored !== shadow[slot][codeword]) begin
@@ -289,14 +289,14 @@ module plm_rx_decode_tb;
                 block = 32'(dut.dec_group.info.older_block);
                 if (!(position inside {target})) begin
                   target.push_back(position);
-                  store_entries[position%Banks]++;
+                  store_entries[plm_store_bank(PLM_ROW_W'(position))]++;
                 end
               end else begin
                 column = position - PLM_N;
                 block  = 32'(dut.dec_group.info.newer_block);
                 if (!((PLM_N + column) inside {target})) begin
                   target.push_back(PLM_N + column);
-                  store_entries[column%Banks]++;
+                  store_entries[plm_store_bank(PLM_ROW_W'(column))]++;
                 end
               end
               halfrow = 2 * row + 32'(column >= PLM_N / 2);

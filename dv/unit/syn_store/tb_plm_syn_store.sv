@@ -218,13 +218,38 @@ module tb_plm_syn_store;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, text);
   endfunction
 
+  // Store layout, taken from the decode package
+  function automatic int unsigned bank_of(int unsigned codeword);
+    return 32'(plm_store_bank(PLM_ROW_W'(codeword)));
+  endfunction
+
+  function automatic int unsigned row_of(int unsigned codeword);
+    return 32'(plm_store_row(PLM_ROW_W'(codeword)));
+  endfunction
+
+  function automatic int unsigned codeword_at(int unsigned bank, int unsigned row);
+    return 32'(plm_store_codeword(PLM_BANK_W'(bank), plm_store_row_t'(row)));
+  endfunction
+
+  // Group whose read takes one row of a bank
+  function automatic int unsigned group_at(int unsigned bank, int unsigned row);
+    return codeword_at(bank, row) / Lanes;
+  endfunction
+
+  function automatic bit group_reads(int unsigned group, int unsigned bank);
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if (bank_of(Lanes * group + lane) == bank) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Present one contribution to the store and to the reference
   function automatic void present_update(int unsigned port, tb_update_t update);
     int unsigned bank;
-    bank = update.codeword % Banks;
+    bank = bank_of(update.codeword);
     upd[bank][port].valid = 1'b1;
     upd[bank][port].key.slot = update.slot;
-    upd[bank][port].key.row = plm_store_row_t'(update.codeword / Banks);
+    upd[bank][port].key.row = plm_store_row(update.codeword);
     upd[bank][port].value = update.value;
     reference[update.slot][update.codeword] ^= update.value;
     last_contribution[update.slot][update.codeword] = cycle;
@@ -335,7 +360,7 @@ module tb_plm_syn_store;
               '((read.slot + 1) % Slots) : PLM_PAIR_SLOT_W'((read.slot + Slots - 1) % Slots);
           update.codeword = PLM_ROW_W'(random_below(Codewords));
           if (random_below(100) < hot_percent) begin
-            update.codeword = PLM_ROW_W'(Banks * random_below(PLM_STORE_ROWS) + 5);
+            update.codeword = PLM_ROW_W'(codeword_at(5, random_below(PLM_STORE_ROWS)));
           end
           update.value = random_syn();
           item.updates.push_back(update);
@@ -502,7 +527,7 @@ module tb_plm_syn_store;
     for (int unsigned bank = 0; bank < Banks; bank++) sent[bank] = 0;
     foreach (item.updates[index]) begin
       int unsigned bank;
-      bank = item.updates[index].codeword % Banks;
+      bank = bank_of(item.updates[index].codeword);
       if (room_allows(bank) && sent[bank] < Ports) begin
         present_update(sent[bank], item.updates[index]);
         sent[bank]++;
@@ -715,7 +740,7 @@ module tb_plm_syn_store;
   endtask
 
   // Read an entry while its arrival waits for the read port, then write it back
-  // A read of the same banks one cycle earlier keeps the arrival in the bank's arrival register,
+  // A read of the arrival's bank one cycle earlier keeps the arrival in the bank's arrival register,
   // so the second read must take it from there and report the lane as merged.
   task automatic directed_arrival(int unsigned group, int unsigned lane);
     plm_syn_t value;
@@ -723,7 +748,7 @@ module tb_plm_syn_store;
     int unsigned codeword;
     int unsigned blocker;
     codeword = Lanes * group + lane;
-    blocker = (group + PLM_GROUP_BANKS) % PLM_GROUP_CYCLES;
+    blocker = group_at(bank_of(codeword), (row_of(codeword) + 1) % PLM_STORE_ROWS);
     $display("directed arrival held: slot %0d codeword %0d, blocking group %0d", forming, codeword,
              blocker);
     wait_idle(100);
@@ -766,14 +791,13 @@ module tb_plm_syn_store;
       if (index == 0) begin
         for (int unsigned port = 0; port < Ports && writes < prefill; port++) writes++;
       end
-      present_issue(issue_slot_index, PLM_GROUP_BANKS * (index % PLM_STORE_ROWS) + bank / Lanes,
-                    1'b0);
+      present_issue(issue_slot_index, group_at(bank, index % PLM_STORE_ROWS), 1'b0);
       for (int unsigned port = 0; port < Ports; port++) begin
         if ((index == 0 && port < writes) || (index > 0 && index < 30 && room_allows(bank))) begin
           present_update(port,
                          '{
                              slot: PLM_PAIR_SLOT_W'(updates_slot),
-                             codeword: PLM_ROW_W'(Banks * (row % PLM_STORE_ROWS) + bank),
+                             codeword: PLM_ROW_W'(codeword_at(bank, row % PLM_STORE_ROWS)),
                              value: random_syn()
                          });
           row++;
@@ -789,7 +813,7 @@ module tb_plm_syn_store;
 
     // Read the loaded slot back
     for (int unsigned group = 0; group < Groups; group++) begin
-      if (group % PLM_GROUP_BANKS == bank / Lanes) begin
+      if (group_reads(group, bank)) begin
         present_issue(updates_slot, group, 1'b0);
         step();
       end
@@ -817,7 +841,7 @@ module tb_plm_syn_store;
             int unsigned slot;
             int unsigned codeword;
             slot = 1 + random_below(2);
-            codeword = Banks * random_below(4) + bank;
+            codeword = codeword_at(bank, random_below(4));
             if (!(read && slot == read_slot && codeword / Lanes == read_group)) begin
               present_update(sent,
                              '{
@@ -841,14 +865,14 @@ module tb_plm_syn_store;
                                              plm_syn_t value);
     return '{
         slot: PLM_PAIR_SLOT_W'(slot),
-        codeword: PLM_ROW_W'(Banks * row + bank),
+        codeword: PLM_ROW_W'(codeword_at(bank, row)),
         value: value
     };
   endfunction
 
   // Read the group that holds one row of a bank, which keeps that bank's FIFO head in place
   function automatic void hold_read(int unsigned slot, int unsigned bank, int unsigned row);
-    present_issue(slot, PLM_GROUP_BANKS * (row % PLM_STORE_ROWS) + bank / Lanes, 1'b0);
+    present_issue(slot, group_at(bank, row % PLM_STORE_ROWS), 1'b0);
   endfunction
 
   // Start following one bank FIFO, which must be empty
@@ -876,7 +900,7 @@ module tb_plm_syn_store;
     if (model_bank < 0) return;
     bank = model_bank;
     start_size = model_queue.size();
-    if (model_held && !(issue && 32'(issue_group) % PLM_GROUP_BANKS == bank / Lanes)) begin
+    if (model_held && !(issue && group_reads(32'(issue_group), bank))) begin
       fail("bench slip, head held without a read");
     end
     for (int unsigned port = 0; port < PLM_ROUTE_K; port++) begin
@@ -928,7 +952,7 @@ module tb_plm_syn_store;
         sent = 0;
         while (room_allows(bank) && sent < Ports && row_base[bank] < PLM_STORE_ROWS) begin
           plm_syn_t value;
-          value = reference[slot][Banks*row_base[bank]+bank];
+          value = reference[slot][codeword_at(bank, row_base[bank])];
           if (value != '0) begin
             present_update(sent, bank_update(slot, row_base[bank], bank, value));
             sent++;
@@ -960,7 +984,7 @@ module tb_plm_syn_store;
     int unsigned fill;
     plm_syn_t value;
     logic merged;
-    bank = codeword % Banks;
+    bank = bank_of(codeword);
     $display("case pipeline update: slot %0d codeword %0d, updates 2 and 1 cycles before the read",
              slot, codeword);
     wait_idle(100);
@@ -1085,7 +1109,7 @@ module tb_plm_syn_store;
     end
     for (int unsigned row = 11; row < PLM_STORE_ROWS; row++) begin
       plm_syn_t value;
-      value = reference[departing][Banks*row+bank];
+      value = reference[departing][codeword_at(bank, row)];
       if (!nonzero(value, code_of[departing])) value = random_syn();
       updates.push_back(bank_update(departing, row, bank, value));
     end
@@ -1270,8 +1294,8 @@ module tb_plm_syn_store;
     plm_syn_t value;
     logic merged;
     tb_group item;
-    group = PLM_GROUP_BANKS * 1 + bank / Lanes;
-    lane  = bank % Lanes;
+    group = group_at(bank, 1);
+    lane  = codeword_at(bank, 1) % Lanes;
     $display("case queued write-back: bank %0d, %0d writes to slot 3 row 1 behind a held head",
              bank, writes);
     hold_queue_head(bank);
