@@ -43,6 +43,7 @@ DIRECTED_BLOCKS = {
     "burst": 23,
     "arrival_meets": 27,
     "many_halfrows": 31,
+    "window_overflow": 5,
 }
 NO_PASS_AFTER = ("pair_boundary", "late_updates")
 DIRECTED_COVERAGE = [
@@ -102,6 +103,16 @@ def plant(received, codes, rng):
             for index, hit in sorted(columns.items()):
                 spare = [20 + index, 60 + index, 350 + index, 420 + index]
                 cells += overload(t, rows[index], hit, spare)
+        elif name == "window_overflow":
+            # The same sixteen corrections on rows of one residue mod 32, so their flips share a
+            # window bank while their updates spread over 15 store banks
+            columns = {}
+            for lane in range(8):
+                for index in (lane, lane + 7):
+                    columns.setdefault(index, []).append(240 + lane)
+            for index, hit in sorted(columns.items()):
+                spare = [20 + index, 60 + index, 350 + index, 420 + index]
+                cells += overload(t, 5 + 32 * index, hit, spare)
         elif name == "burst":
             # A random 512-bit run inside one line word
             start = 480 * 300 + 17
