@@ -432,3 +432,40 @@ short of room holds only the router.
        model run over the groups it issued. Listed as a known issue.
      - ``rx_decode_dense_*`` and ``rx_decode_deadline_*`` (known failures),
        ``rx_decode_skip_marked``
+
+Store bank interleave
+---------------------
+
+The store bank of a codeword was its low five bits. A line word and a row are
+both multiples of 32 bits, so that choice lined up every bit of one line lane
+with one bank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A noisy line lane loads one store bank. Line bit ``k`` always lies in
+       a column ``c`` with ``c mod 32 = k mod 32``, so every row-part crossing
+       update of the lane went to bank ``k mod 32``, which applies one update
+       a cycle. With one lane at 3.5 %, the router held on that bank's room
+       flag until the deadline skipped 19 groups (T4) and 18 groups (T3), and
+       the next pass started late.
+     - serious
+     - Codeword ``32 q + l`` is held in row ``q`` of bank ``l XOR q``, defined
+       once in ``plm_rx_decode_pkg`` and used by the router, the store and the
+       testbenches. The 15 codewords of one residue lie in 15 banks, the eight
+       codewords of a group and the two rows of one arrival cycle in different
+       banks, and every bank holds 15 codewords. The store checks these rules
+       over all codewords at elaboration. A bank is now read at least three
+       groups apart instead of four, which the write-back and arrival
+       assertions still cover. The window memory layout was checked against
+       the same patterns and left unchanged.
+     - ``rx_decode_noisy_lane``, ``rx_decode_noisy_lane_t3`` (no skipped
+       group and no late pass), ``rx_decode_bank_patterns``, the elaboration
+       checks of ``plm_syn_store`` in every test that builds it

@@ -527,18 +527,18 @@ entries and the extra cycles reached over 420 blocks of each code in
      - 24 groups
      - A credit comes back 15 cycles after its issue when the router keeps up,
        so 24 credits keep issue at one group a cycle through 9 cycles of
-       router holds or extra cycles. At most 2 (T3) and 4 (T4) entries were in
+       router holds or extra cycles. At most 2 (T3) and 3 (T4) entries were in
        use
    * - ``PLM_STORE_K``
      - 3 writes a store bank a cycle
-     - Extra router cycles a pass at most 2 (T3) and 5 (T4)
+     - Extra router cycles a pass at most 2 (T3) and 4 (T4)
    * - ``PLM_ROUTE_K``
      - 4 writes a window bank a cycle
      - Same runs as above
    * - ``PLM_UPD_FIFO_DEPTH``, ``PLM_STORE_ROOM_MARK``
      - 16 entries, room while at least 9 are free
      - The mark covers 3 cycles of 3 writes after the room flag was sampled.
-       At most 6 (T3) and 9 (T4) entries were in use
+       At most 7 (T3) and 10 (T4) entries were in use
    * - ``PLM_FLIP_FIFO_DEPTH``, ``PLM_ROOM_MARK``
      - 32 entries, room while at least 16 are free
      - The mark covers 4 cycles of 4 writes. At most 10 (T3) and 18 (T4)
@@ -551,6 +551,79 @@ part), which takes 5 (10) router cycles at 3 writes a cycle, and the bank
 applies one update a cycle. Several such groups in one pair hold the router
 until the issue deadline skips groups, which are counted in
 ``RX_CNT_SKIPPED``.
+
+Store and window memory banks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The syndrome store keeps the 480 codewords of each pair slot in 32 banks of 15
+rows. Codeword ``c = 32 q + l`` (``l`` below 32, ``q`` below 15) is held in row
+``q`` of bank ``l XOR q``. The functions ``plm_store_bank``, ``plm_store_row``
+and ``plm_store_codeword`` of ``plm_rx_decode_pkg`` define this layout, and the
+router, the store and the testbenches use them.
+
+A line word of 512 bits and a row of 480 bits are both multiples of 32, so line
+bit ``k`` always falls in a column ``c`` with ``c mod 32 = k mod 32``. The
+row-part crossing updates of one line lane therefore go to the 15 codewords of
+one residue mod 32. The XOR with the row places these in 15 different banks,
+and every bank holds exactly one codeword of 15 different residues. Where the
+bank was the low five bits of the codeword alone, a noisy line lane sent all of
+its row-part updates to one bank.
+
+The eight codewords of issue group ``g`` share row ``q = g / 4``, so the group
+reads the aligned block of banks starting at ``8 ((g mod 4) XOR (q / 8))``,
+lane ``i`` from bank ``8 ((g mod 4) XOR (q / 8)) + (i XOR (q mod 8))``. Two
+groups issued one or two apart, also across the end of a pair, read different
+banks, so a bank is read at most once in three consecutive issue cycles. The
+write-back and arrival service bounds of the bank assertions rest on this. The
+two rows that the syndrome engine delivers in one cycle are consecutive
+codewords and always lie in different banks. The store checks these rules over
+all 480 codewords when it is elaborated for simulation.
+
+A store bank applies one crossing update a cycle and a pass issues one group a
+cycle, so a bank keeps up with a sustained load of one update a group. A noisy
+line lane with at most one correction a codeword sends at most one update a
+group to any bank. Only error patterns aimed at the codewords of one bank, such
+as several codewords of a group that correct bits in the columns or rows of
+that bank's 15 codewords, load a bank above one update a group. Several such
+groups in a pair hold the router until groups are skipped, as described above.
+
+The window memory keeps half-row ``w = 2 r + h`` of block slot ``s`` (``h`` set
+for columns 240 to 479) in bank ``(w + 16 (s mod 2)) mod 32``. The table gives
+the most entries that one group sends to one bank under regular error
+patterns, with each codeword correcting at most t of the pattern's bits, over
+every line lane, column, row and a 512-bit burst at every 241st bit position
+(``rx_decode_bank_patterns`` in the ``rx_decode`` list).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pattern
+     - Store, low five bits (t = 1 / 4)
+     - Store, interleaved (t = 1 / 4)
+     - Window memory (t = 1 / 4)
+   * - One line lane
+     - 8 / 15
+     - 1 / 4
+     - 1 / 4
+   * - One column
+     - 1 / 4
+     - 1 / 4
+     - 1 / 4
+   * - One row
+     - 1 / 4
+     - 1 / 4
+     - 1 / 4
+   * - 512-bit burst
+     - 2 / 8
+     - 3 / 8
+     - 1 / 4
+
+No pattern loads a window memory bank beyond the t flips of a single codeword.
+A row's row-part flips come from its own codeword alone, and the column-part
+flips of one group in one half-row share a byte entry, because the eight
+codewords of a group are eight consecutive columns. The window memory layout is
+therefore unchanged. A burst touches up to three rows, so one group can send
+up to one update a row to one store bank under either store layout.
 
 Delivery
 ~~~~~~~~

@@ -100,12 +100,12 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | Residual errors, t=3 at 2.0e-3, five passes | none over 400 blocks | none over 420 blocks, stored syndromes equal to those recomputed from memory at 418 boundaries | `make test-long` (`rx_long_t3`) |
 | Residual errors, t=4 at 3.0e-3, five passes | none over 400 blocks | none over 420 blocks, stored syndromes equal to those recomputed from memory at 418 boundaries | `make test-long` (`rx_long_t4`) |
 | Pass length, t=3 at 2.0e-3, five passes (median / 99% / max) | ends by cycle 425 | 397 / 398 / 399 cycles, last issue at most cycle 379 | `make test-long` (`rx_long_t3`), `dv/unit/rx_decode/margin_report.py` |
-| Pass length, t=4 at 3.0e-3, five passes (median / 99% / max) | ends by cycle 425 | 398 / 400 / 405 cycles, last issue at most cycle 379 | `make test-long` (`rx_long_t4`), `dv/unit/rx_decode/margin_report.py` |
-| Extra router cycles in one pass, t=3 / t=4 (median / 99% / max) | at most 8 | 0 / 1 / 2 and 0 / 3 / 5. Router hold cycles at most 0 and 7 | `make test-long` |
-| Store read port busy while the newest pair issues, t=3 / t=4 (mean / busiest macro) | below 75 % | 21.9 % / 22.3 % and 25.4 % / 26.0 % over 420 blocks | `make test-long` (`rx_long_t3`, `rx_long_t4`) |
-| Deepest bank FIFO at the target rates, t=3 / t=4 (store FIFOs of 16, flip FIFOs of 32) | reported | store 6 / 9 entries, flips 10 / 18 entries over 420 blocks | `make test-long` (`rx_long_t3`, `rx_long_t4`) |
+| Pass length, t=4 at 3.0e-3, five passes (median / 99% / max) | ends by cycle 425 | 397 / 401 / 406 cycles, last issue at most cycle 379 | `make test-long` (`rx_long_t4`), `dv/unit/rx_decode/margin_report.py` |
+| Extra router cycles in one pass, t=3 / t=4 (median / 99% / max) | at most 8 | 0 / 1 / 2 and 0 / 3 / 4. Router hold cycles at most 0 and 7 | `make test-long` |
+| Store read port busy while the newest pair issues, t=3 / t=4 (mean / busiest macro) | below 75 % | 21.9 % / 22.2 % and 25.4 % / 25.9 % over 420 blocks | `make test-long` (`rx_long_t3`, `rx_long_t4`) |
+| Deepest bank FIFO at the target rates, t=3 / t=4 (store FIFOs of 16, flip FIFOs of 32) | reported | store 7 / 10 entries, flips 10 / 18 entries over 420 blocks | `make test-long` (`rx_long_t3`, `rx_long_t4`) |
 | Overhead reads that the next pass would have changed, t=3 / t=4 | counted | 0 of 421 / 0 of 421 | `make test-long` (`rx_long_overhead_t3`, `rx_long_overhead_t4`) |
-| Skipped decoder groups and late passes | none at the target rates | 0 and 0 over 414 passes in each code at the target rates, and in the write-back, crowded-bank and inverted-row cases. The noisy-lane cases skip 19 and 18 groups and start one pass late, as the specification allows. Dense groups on one store bank skip groups (known issue). Every pass, also after a skip, equals the model run over the groups it issued | `rx_long_t3`, `rx_long_t4`, `rx_decode` list |
+| Skipped decoder groups and late passes | none at the target rates | 0 and 0 over 414 passes in each code at the target rates, and in the write-back, crowded-bank, inverted-row and noisy-lane cases (one line lane at 3.5 % in either code). Dense groups on one store bank skip groups (known issue). Every pass, also after a skip, equals the model run over the groups it issued | `rx_long_t3`, `rx_long_t4`, `rx_decode` list |
 | Client words a frame, saturating client | 421 (t=3), 412 (t=4) | 421, 412 | `tx_t3_saturate`, `tx_t4_saturate` |
 | Steady 200 Gb/s client held off | never | never | `tx_steady_200g` |
 | Setup slack at the slow corner after synthesis, 450 MHz | no negative slack | +400.3 ps for the whole block (`plm_fec_top`, 2,810,205 cells, 242,518 flops, 152 macros, 466,897.3 um2), assembled from its parts. The receive core has +452.3 ps (2,382,739 cells), the decode loop +551.3 ps (1,202,371 cells), and the units +327.7 ps (`plm_tx_framer`) to +1,260.2 ps (`plm_syndrome_engine`). Timing is taken before placement, with no wires | `make synth`, table in `syn/README.rst` |
@@ -116,7 +116,7 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 
 | Item | Reason |
 |---|---|
-| Dense corrections on one store bank skip groups (`rx_decode_dense_skip`, `_eight`, `_two_banks`, `_split`, `rx_decode_deadline_four`, and the four older `rx_decode_deadline_*` cases, all in `dv/lists/known_failures.txt`) | A dense group corrects t bits in each of its eight codewords, all crossing into one store bank, so it sends 15 updates to that bank, or 30 when half of the bits lie in the column part. The bank applies one update a cycle and its room mark of 9 lets only 7 entries queue, so the router holds and the deadline skips 11, 30, 30, 124 and 12 groups in the five cases named first. Those five passed with the previous store, whose merging pool of 32 entries a bank missed 450 MHz, so they are regressions. A merging FIFO was also run and skipped nearly as many groups (`doc/design_review.rst`, row D6). The data stays correct, because every pass of these tests equals the model run over the groups it issued. Random errors at the target rates skip no group |
+| Dense corrections on one store bank skip groups (`rx_decode_dense_skip`, `_eight`, `_two_banks`, `_split`, `rx_decode_deadline_four`, and the four older `rx_decode_deadline_*` cases, all in `dv/lists/known_failures.txt`) | A dense group corrects t bits in each of its eight codewords, all crossing into the 15 codewords that one store bank holds, so it sends 15 updates to that bank, or 30 when half of the bits lie in the column part. The bank applies one update a cycle and its room mark of 9 lets only 7 entries queue, so the router holds and the deadline skips 9, 30, 30, 121 and 4 groups in the five cases named first. Those five passed with the previous store, whose merging pool of 32 entries a bank missed 450 MHz, so they are regressions. A merging FIFO was also run and skipped nearly as many groups (`doc/design_review.rst`, row D6). The data stays correct, because every pass of these tests equals the model run over the groups it issued. Random errors at the target rates and a noisy line lane skip no group, because the store interleave spreads a line lane over 15 banks |
 | Hold slack before placement is slightly negative | `plm_corr_router`, and with it the decode loop, the receive core and the block, has -1.6 ps from a flop to the write data of its input FIFO macros. `plm_wm_bank` had -1.1 ps from `arrive_addr_i` to the macro address, which the hold repair after its clock tree cleared (`make -C syn layout UNIT=plm_wm_bank`). The router has not been laid out, so its hold repair has not been run |
 | The block has not been laid out | The cut into pieces below 40,000 cells is described in `syn/README.rst`. No make target runs it yet, and no piece has been routed. `plm_syndrome_engine`, `plm_stair_encoder` and `plm_corr_router` must first be split into lane modules in the RTL. The placed banks meet setup and hold after their clock tree, but their hold repair added buffers on every input path (2,674 in `plm_wm_bank`, 1,463 in `plm_syn_bank`), because the port delays count from the ideal clock edge. The port delays of the pieces must carry the block's clock latency before the block is laid out |
 | The assembly of `plm_rx_core` and `plm_fec_top` drops the parameters of each part instance unchecked | Today the only one is `READ_LANES` of `u_window_mem`, equal to its default, so the figures hold. A different value would be assembled from the wrong netlist without a warning |
