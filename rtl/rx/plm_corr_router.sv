@@ -576,9 +576,8 @@ module plm_corr_router
         plm_store_row_t row;
         plm_syn_t value;
         for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
-          hit[candidate] = store_now[candidate] &&
-              plm_store_bank(b_q[candidate].target) == PLM_BANK_W'(bank) &&
-              b_q[candidate].store_place.slot == slot_t'(slot);
+          hit[candidate] = store_now[candidate] && plm_store_bank(b_q[candidate].target) ==
+              PLM_BANK_W'(bank) && b_q[candidate].store_place.slot == slot_t'(slot);
         end
         for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
           lanes[lane] = hit[lane*PLM_T_MAX+:PLM_T_MAX] != '0;

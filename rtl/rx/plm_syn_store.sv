@@ -111,8 +111,9 @@ module plm_syn_store
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       arrive_op[bank] = '0;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        if (arrive_upd_i[lane].valid &&
-            plm_store_bank(arrive_upd_i[lane].codeword) == PLM_BANK_W'(bank)) begin
+        if (arrive_upd_i[lane].valid && plm_store_bank(
+                arrive_upd_i[lane].codeword
+            ) == PLM_BANK_W'(bank)) begin
           arrive_op[bank].valid = 1'b1;
           arrive_op[bank].key.slot = arrival_slot;
           arrive_op[bank].key.row = plm_store_row(arrive_upd_i[lane].codeword);
@@ -133,8 +134,7 @@ module plm_syn_store
           key: writeback_key,
           value: writeback_i.value[lane]
       };
-      writeback_plain[group_bank(writeback_i.group, PLM_LANE_W'(lane))] =
-          writeback_i.plain[lane];
+      writeback_plain[group_bank(writeback_i.group, PLM_LANE_W'(lane))] = writeback_i.plain[lane];
     end
   end
 
@@ -205,7 +205,7 @@ module plm_syn_store
       issue_valid_q <= issue_q;
       if (issue_q) begin
         for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
-          issue_data_q[lane] <= bank_issue_data[group_bank(issue_group_q, PLM_LANE_W'(lane))];
+          issue_data_q[lane]   <= bank_issue_data[group_bank(issue_group_q, PLM_LANE_W'(lane))];
           issue_merged_q[lane] <= bank_issue_merged[group_bank(issue_group_q, PLM_LANE_W'(lane))];
         end
       end
@@ -325,9 +325,9 @@ module plm_syn_store
   assign departing_failed_o  = departing_marked_q ? '0 : PLM_SLOT_CNT_W'(total_q);
   assign draining_nonzero_o  = draining_q;
 
-  `PLM_ASSERT(
-      ArrivalLanesApart, clk_i, rst_ni,
-      arrive_upd_i[0].valid && arrive_upd_i[1].valid |-> plm_store_bank(arrive_upd_i[0].codeword) != plm_store_bank(arrive_upd_i[1].codeword))
+  `PLM_ASSERT(ArrivalLanesApart, clk_i, rst_ni,
+              arrive_upd_i[0].valid && arrive_upd_i[1].valid |-> plm_store_bank(
+              arrive_upd_i[0].codeword) != plm_store_bank(arrive_upd_i[1].codeword))
   `PLM_ASSERT(RowZeroOnFirstLane, clk_i, rst_ni,
               !(arrive_upd_i[1].valid && arrive_upd_i[1].codeword == '0))
   `PLM_ASSERT(ArrivalCodewordInRange, clk_i, rst_ni,
@@ -354,11 +354,12 @@ module plm_syn_store
     int unsigned block;
     group_banks_aligned = 1'b1;
     for (int unsigned group = 0; group < PLM_GROUP_CYCLES; group++) begin
-      row = group / PLM_GROUP_BANKS;
+      row   = group / PLM_GROUP_BANKS;
       block = (group % PLM_GROUP_BANKS) ^ (row / PLM_NDEC);
       for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
-        if (32'(group_bank(plm_group_t'(group), PLM_LANE_W'(lane))) !=
-            PLM_NDEC * block + (lane ^ (row % PLM_NDEC))) begin
+        if (32'(group_bank(
+                plm_group_t'(group), PLM_LANE_W'(lane)
+            )) != PLM_NDEC * block + (lane ^ (row % PLM_NDEC))) begin
           group_banks_aligned = 1'b0;
         end
       end
@@ -401,8 +402,8 @@ module plm_syn_store
     for (int unsigned residue = 0; residue < Banks; residue++) begin
       seen = '0;
       for (int unsigned row = 0; row < Rows; row++) begin
-        if (seen[plm_store_bank(codeword_t'(Banks * row + residue))]) lane_targets_apart = 1'b0;
-        seen[plm_store_bank(codeword_t'(Banks * row + residue))] = 1'b1;
+        if (seen[plm_store_bank(codeword_t'(Banks*row+residue))]) lane_targets_apart = 1'b0;
+        seen[plm_store_bank(codeword_t'(Banks*row+residue))] = 1'b1;
       end
     end
   endfunction
@@ -416,7 +417,7 @@ module plm_syn_store
     for (int unsigned index = 0; index < Banks; index++) count[index] = 0;
     for (int unsigned codeword = 0; codeword < PLM_N; codeword++) begin
       bank = plm_store_bank(codeword_t'(codeword));
-      row = plm_store_row(codeword_t'(codeword));
+      row  = plm_store_row(codeword_t'(codeword));
       count[bank]++;
       if (32'(row) >= Rows || 32'(plm_store_codeword(bank, row)) != codeword) banks_filled = 1'b0;
     end
