@@ -462,10 +462,10 @@ with one bank.
        testbenches. The 15 codewords of one residue lie in 15 banks, the eight
        codewords of a group and the two rows of one arrival cycle in different
        banks, and every bank holds 15 codewords. The store checks these rules
-       over all codewords at elaboration. A bank is now read at least three
+       over all codewords at the start of every simulation. A bank is now read at least three
        groups apart instead of four, which the write-back and arrival
        assertions still cover. The window memory layout was checked against
        the same patterns and left unchanged.
      - ``rx_decode_noisy_lane``, ``rx_decode_noisy_lane_t3`` (no skipped
-       group and no late pass), ``rx_decode_bank_patterns``, the elaboration
+       group and no late pass), ``rx_decode_bank_patterns``, the initial
        checks of ``plm_syn_store`` in every test that builds it

@@ -577,7 +577,7 @@ banks, so a bank is read at most once in three consecutive issue cycles. The
 write-back and arrival service bounds of the bank assertions rest on this. The
 two rows that the syndrome engine delivers in one cycle are consecutive
 codewords and always lie in different banks. The store checks these rules over
-all 480 codewords when it is elaborated for simulation.
+all 480 codewords at the start of every simulation.
 
 A store bank applies one crossing update a cycle and a pass issues one group a
 cycle, so a bank keeps up with a sustained load of one update a group. A noisy
