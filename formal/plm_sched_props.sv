@@ -11,7 +11,7 @@ module plm_sched_props
     parameter int unsigned WORDS = 40,
     parameter int unsigned GROUP_CYCLES = 2,
     parameter int unsigned CREDITS = 4,
-    parameter int unsigned ROUTER_STALLS = 0
+    parameter int unsigned ROUTER_STALLS = 1
 ) (
     input logic                              clk_i,
     input logic                              rst_ni,
