@@ -793,6 +793,23 @@ module plm_corr_router
     end
   end
 
+  // Keep the group fields in a plain FIFO beside the register file and its bypass
+  info_t plain_info_q[Depth];
+  logic [PLM_ROUTER_FIFO_W:0] pointer_span;
+
+  always_ff @(posedge clk_i) begin
+    if (dec_valid_i) plain_info_q[write_pointer_q] <= entry_in.info;
+  end
+
+  assign pointer_span = (PLM_ROUTER_FIFO_W + 1)'(write_pointer_q) +
+      (read_pointer_q > write_pointer_q ? (PLM_ROUTER_FIFO_W + 1)'(Depth) : '0) -
+      (PLM_ROUTER_FIFO_W + 1)'(read_pointer_q);
+
+  `PLM_PROVE(FifoHeadInOrder, clk_i, rst_ni,
+             fifo_count_q == '0 || head.info == plain_info_q[read_pointer_q])
+  `PLM_PROVE(FifoPointersMatchCount, clk_i, rst_ni,
+             32'(pointer_span) == (32'(fifo_count_q) == Depth ? 0 : 32'(fifo_count_q)))
+
   for (genvar bank = 0; bank < PLM_STORE_BANKS; bank++) begin : g_upd_mark
     `PLM_ASSERT(UpdWithinMark, clk_i, rst_ni, upd_since[bank] <= PLM_STORE_ROOM_MARK)
   end
@@ -808,8 +825,8 @@ module plm_corr_router
   end
 `endif
 
-  `PLM_ASSERT(FifoNeverFull, clk_i, rst_ni,
-              dec_valid_i |-> fifo_count_q < PLM_ROUTER_FIFO_W'(Depth))
+  `PLM_PROVE(FifoNeverFull, clk_i, rst_ni,
+             !dec_valid_i || fifo_count_q < PLM_ROUTER_FIFO_W'(Depth))
   `PLM_ASSERT(T3FourthEmpty, clk_i, rst_ni, dec_valid_i |-> t3_fourth == '0)
   `PLM_ASSERT(PositionsFromFirst, clk_i, rst_ni, dec_valid_i |-> count_differs == '0)
   `PLM_ASSERT(LanePositionsDiffer, clk_i, rst_ni, dec_valid_i |-> lane_repeats == '0)
