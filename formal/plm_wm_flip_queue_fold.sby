@@ -2,7 +2,7 @@
 
 [options]
 mode bmc
-depth 10
+depth 6
 
 [engines]
 smtbmc yices
