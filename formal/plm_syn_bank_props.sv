@@ -109,6 +109,24 @@ module plm_syn_bank_props
   end
 
   `PLM_ASSUME(UpdateValueNarrow, clk_i, rst_ni, port_value_wide == '0)
+
+  // Address rows 0 and 1 of slots 0 and 1 only, so that four keys collide often
+  function automatic logic in_corner(plm_store_key_t key);
+    return 32'(key.slot) < 2 && 32'(key.row) < 2;
+  endfunction
+
+  logic [PLM_ROUTE_K-1:0] port_outside_corner;
+
+  always_comb begin
+    for (int port = 0; port < PLM_ROUTE_K; port++) begin
+      port_outside_corner[port] = upd_i[port].valid && !in_corner(upd_i[port].key);
+    end
+  end
+
+  `PLM_ASSUME(UpdateInCorner, clk_i, rst_ni, port_outside_corner == '0)
+  `PLM_ASSUME(ArrivalInCorner, clk_i, rst_ni, !arrive_i.valid || in_corner(arrive_i.key))
+  `PLM_ASSUME(WritebackInCorner, clk_i, rst_ni, !writeback_i.valid || in_corner(writeback_i.key))
+  `PLM_ASSUME(IssueInCorner, clk_i, rst_ni, !issue_i || in_corner(issue_key_i))
   `PLM_ASSUME(UpdateUnderRoom, clk_i, rst_ni, port_valid == '0 || write_allowed)
   `PLM_ASSUME(UpdatePortsPacked, clk_i, rst_ni,
               port_valid == PLM_ROUTE_K'((1 << $clog2(32'(port_valid) + 1)) - 1))

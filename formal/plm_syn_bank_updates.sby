@@ -2,7 +2,7 @@
 
 [options]
 mode bmc
-depth 4
+depth 5
 
 [engines]
 smtbmc yices
