@@ -13,14 +13,14 @@ module plm_sched_props
     parameter int unsigned CREDITS = 4,
     parameter int unsigned ROUTER_STALLS = 1
 ) (
-    input logic                              clk_i,
-    input logic                              rst_ni,
-    input logic                              boundary_i,
-    input plm_pair_slot_t                    forming_pair_i,
-    input logic           [PLM_PASSES_W-1:0] passes_i,
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic                                boundary_i,
+    input plm_pair_slot_t                      forming_pair_i,
+    input logic           [  PLM_PASSES_W-1:0] passes_i,
     input logic           [PLM_PAIR_SLOTS-1:0] pair_marked_i,
-    input logic                              summary_taken_i,
-    input logic                              stall_i
+    input logic                                summary_taken_i,
+    input logic                                stall_i
 );
 
   localparam int unsigned CountW = $clog2(CREDITS + ISSUE_TO_RETIRE + 2);

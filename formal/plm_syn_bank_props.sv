@@ -11,19 +11,19 @@ module plm_syn_bank_props
     parameter int unsigned INFLIGHT = 2,
     parameter int unsigned ROOM_MARK = 4
 ) (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input logic                                 clear_i,
-    input plm_pair_slot_t                       clear_slot_i,
-    input logic                                 issue_i,
-    input plm_store_key_t                       issue_key_i,
-    input plm_bank_op_t                         writeback_i,
-    input logic                                 writeback_plain_i,
-    input plm_bank_op_t                         arrive_i,
-    input plm_bank_op_t   [  PLM_ROUTE_K-1:0]   upd_i,
-    input plm_code_e      [PLM_PAIR_SLOTS-1:0]  pair_code_i,
-    input logic                                 summary_draining_i,
-    input plm_store_key_t                       watch_key_i
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic                                clear_i,
+    input plm_pair_slot_t                      clear_slot_i,
+    input logic                                issue_i,
+    input plm_store_key_t                      issue_key_i,
+    input plm_bank_op_t                        writeback_i,
+    input logic                                writeback_plain_i,
+    input plm_bank_op_t                        arrive_i,
+    input plm_bank_op_t   [   PLM_ROUTE_K-1:0] upd_i,
+    input plm_code_e      [PLM_PAIR_SLOTS-1:0] pair_code_i,
+    input logic                                summary_draining_i,
+    input plm_store_key_t                      watch_key_i
 );
 
   plm_bank_op_t upd[PLM_ROUTE_K];
@@ -92,8 +92,7 @@ module plm_syn_bank_props
   always_comb begin
     for (int port = 0; port < PLM_ROUTE_K; port++) begin
       port_valid[port] = upd_i[port].valid;
-      port_row_out_of_range[port] = upd_i[port].valid &&
-          32'(upd_i[port].key.row) >= PLM_STORE_ROWS;
+      port_row_out_of_range[port] = upd_i[port].valid && 32'(upd_i[port].key.row) >= PLM_STORE_ROWS;
     end
   end
 
@@ -128,8 +127,8 @@ module plm_syn_bank_props
   `PLM_ASSUME(WritebackInCorner, clk_i, rst_ni, !writeback_i.valid || in_corner(writeback_i.key))
   `PLM_ASSUME(IssueInCorner, clk_i, rst_ni, !issue_i || in_corner(issue_key_i))
   `PLM_ASSUME(UpdateUnderRoom, clk_i, rst_ni, port_valid == '0 || write_allowed)
-  `PLM_ASSUME(UpdatePortsPacked, clk_i, rst_ni,
-              port_valid == PLM_ROUTE_K'((1 << $clog2(32'(port_valid) + 1)) - 1))
+  `PLM_ASSUME(UpdatePortsPacked, clk_i, rst_ni, port_valid == PLM_ROUTE_K'((1 << $clog2
+              (32'(port_valid) + 1)) - 1))
   `PLM_ASSUME(SparePortsUnused, clk_i, rst_ni, (port_valid >> WRITES) == '0)
   `PLM_ASSUME(UpdateKeyInRange, clk_i, rst_ni, port_row_out_of_range == '0)
   `PLM_ASSUME(ArrivalKeyInRange, clk_i, rst_ni,
@@ -191,13 +190,12 @@ module plm_syn_bank_props
     end
   end
 
-  `PLM_ASSUME(PlainOnlyWatched, clk_i, rst_ni,
-              !(writeback_i.valid && writeback_plain_i) ||
-              (writeback_i.key == watch_key && watch_clean_q && !watch_issued_q &&
-              port_watch_key == '0 && !(arrive_i.valid && arrive_i.key == watch_key)))
-  `PLM_ASSUME(NothingBehindPlain, clk_i, rst_ni,
-              !watch_plain_waits || (port_watch_key == '0 &&
-              !(arrive_i.valid && arrive_i.key == watch_key)))
+  `PLM_ASSUME(
+      PlainOnlyWatched, clk_i, rst_ni,
+      !(writeback_i.valid && writeback_plain_i) || (writeback_i.key == watch_key && watch_clean_q && !watch_issued_q && port_watch_key == '0 && !(arrive_i.valid && arrive_i.key == watch_key)))
+  `PLM_ASSUME(
+      NothingBehindPlain, clk_i, rst_ni,
+      !watch_plain_waits || (port_watch_key == '0 && !(arrive_i.valid && arrive_i.key == watch_key)))
 
   // Keep the watched entry out of the bank while its read stays clean
   logic [FIFO_DEPTH-1:0] fifo_watch_key;
@@ -219,12 +217,13 @@ module plm_syn_bank_props
   `PLM_PROVE(WatchQuietWhileClean, clk_i, rst_ni, !watch_clean_q || !watch_held)
   `PLM_PROVE(WatchQuietBehindPlain, clk_i, rst_ni, !watch_plain_waits || !watch_held_other)
 
-  `PLM_ASSUME(IssueNotWrittenBack, clk_i, rst_ni,
-              !issue_i || !((u_bank.writeback_valid_q && u_bank.writeback_q.key == issue_key_i) ||
-              (writeback_i.valid && writeback_i.key == issue_key_i)))
+  `PLM_ASSUME(
+      IssueNotWrittenBack, clk_i, rst_ni,
+      !issue_i || !((u_bank.writeback_valid_q && u_bank.writeback_q.key == issue_key_i) || (writeback_i.valid && writeback_i.key == issue_key_i)))
 
   // Clear only an idle slot
-  `PLM_ASSUME(ClearedSlotIdle, clk_i, rst_ni,
-              !clear_i || (u_bank.count_q[clear_slot_i] == '0 && u_bank.count_d[clear_slot_i] == '0))
+  `PLM_ASSUME(
+      ClearedSlotIdle, clk_i, rst_ni,
+      !clear_i || (u_bank.count_q[clear_slot_i] == '0 && u_bank.count_d[clear_slot_i] == '0))
 
 endmodule

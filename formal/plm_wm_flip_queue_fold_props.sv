@@ -13,14 +13,14 @@ module plm_wm_flip_queue_fold_props
     parameter int unsigned INFLIGHT = 2,
     parameter int unsigned ROOM_MARK = 4
 ) (
-    input logic                              clk_i,
-    input logic                              rst_ni,
-    input logic                              arrive_write_i,
-    input plm_wm_addr_t                      arrive_addr_i,
-    input plm_wm_half_t                      arrive_data_i,
-    input logic                              read_i,
-    input plm_wm_addr_t                      read_addr_i,
-    input plm_flip_entry_t [PORTS-1:0]       flip_i
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        arrive_write_i,
+    input plm_wm_addr_t                arrive_addr_i,
+    input plm_wm_half_t                arrive_data_i,
+    input logic                        read_i,
+    input plm_wm_addr_t                read_addr_i,
+    input plm_flip_entry_t [PORTS-1:0] flip_i
 );
 
   plm_flip_entry_t flip[PORTS];

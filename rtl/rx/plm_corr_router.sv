@@ -825,8 +825,7 @@ module plm_corr_router
   end
 `endif
 
-  `PLM_PROVE(FifoNeverFull, clk_i, rst_ni,
-             !dec_valid_i || fifo_count_q < PLM_ROUTER_FIFO_W'(Depth))
+  `PLM_PROVE(FifoNeverFull, clk_i, rst_ni, !dec_valid_i || fifo_count_q < PLM_ROUTER_FIFO_W'(Depth))
   `PLM_ASSERT(T3FourthEmpty, clk_i, rst_ni, dec_valid_i |-> t3_fourth == '0)
   `PLM_ASSERT(PositionsFromFirst, clk_i, rst_ni, dec_valid_i |-> count_differs == '0)
   `PLM_ASSERT(LanePositionsDiffer, clk_i, rst_ni, dec_valid_i |-> lane_repeats == '0)

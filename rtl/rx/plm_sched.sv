@@ -264,8 +264,7 @@ module plm_sched
   `PLM_PROVE(GroupInRange, clk_i, rst_ni, group_q <= LastGroup)
   `PLM_PROVE(IssueWithCredit, clk_i, rst_ni, !issue || credits_q != '0)
   `PLM_PROVE(CreditsInRange, clk_i, rst_ni, 32'(credits_q) <= CREDITS)
-  `PLM_ASSERT(CreditReturnOwed, clk_i, rst_ni,
-              credit_return_i |-> 32'(credits_q) < CREDITS)
+  `PLM_ASSERT(CreditReturnOwed, clk_i, rst_ni, credit_return_i |-> 32'(credits_q) < CREDITS)
   `PLM_ASSERT(RetireOwed, clk_i, rst_ni, retire_i |-> inflight_q != '0)
   `PLM_ASSERT(InflightBounded, clk_i, rst_ni, inflight_q != '1)
 

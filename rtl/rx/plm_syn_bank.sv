@@ -571,7 +571,8 @@ module plm_syn_bank
               clear_i |-> count_q[clear_slot_i] == '0 && count_d[clear_slot_i] == '0)
   `PLM_PROVE(CountMatchesContents, clk_i, rst_ni, count_q == count_check)
   `PLM_PROVE(FifoInOrder, clk_i, rst_ni, entry_differs == '0)
-  `PLM_PROVE(PointersMatchFill, clk_i, rst_ni, pointer_t'(write_ptr_q - read_ptr_q) == pointer_t'(fill_q))
+  `PLM_PROVE(PointersMatchFill, clk_i, rst_ni,
+             pointer_t'(write_ptr_q - read_ptr_q) == pointer_t'(fill_q))
   `PLM_PROVE(RoomMatchesFill, clk_i, rst_ni, room_q == (32'(fill_q) + ROOM_MARK <= Depth))
   `PLM_ASSERT_INIT(FifoDepthPowerOfTwo, Depth == (1 << PointerW))
   `PLM_ASSERT_INIT(FifoColumnsEven, Depth % Columns == 0)

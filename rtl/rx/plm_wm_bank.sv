@@ -403,9 +403,9 @@ module plm_wm_bank
   `PLM_PROVE(OpsFromHead, clk_i, rst_ni, op_valid_q == '0 || op_valid_q[op_head_q])
   `PLM_PROVE(OpsFillRing, clk_i, rst_ni,
              (op_head_q == op_tail_q) == (op_valid_q == '0 || op_valid_q == '1))
-  `PLM_PROVE(ReadingOpCaptured, clk_i, rst_ni,
-             (op_valid_q & ~op_full_q) == '0 || (capture_q && capture_index_q == op_newest &&
-             (op_valid_q & ~op_full_q) == Ops'(1 << op_newest)))
+  `PLM_PROVE(
+      ReadingOpCaptured, clk_i, rst_ni,
+      (op_valid_q & ~op_full_q) == '0 || (capture_q && capture_index_q == op_newest && (op_valid_q & ~op_full_q) == Ops'(1 << op_newest)))
 
   `PLM_PROVE(ArrivalRowQuiet, clk_i, rst_ni,
              !arrive_write_i || (queued_arrival_row == '0 && open_arrival_row == '0))

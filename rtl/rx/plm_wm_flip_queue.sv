@@ -20,7 +20,7 @@ module plm_wm_flip_queue
     input  entry_t             push_entry_i[PORTS],
     output logic               room_o,
     output logic   [ FOLD-1:0] head_valid_o,
-    output entry_t             head_o      [FOLD],
+    output entry_t             head_o      [ FOLD],
     input  logic   [FoldW-1:0] pop_i
 );
 
@@ -179,7 +179,7 @@ module plm_wm_flip_queue
   end
 
   // Compare the head entries and every queued entry with the plain FIFO
-  logic [FOLD-1:0] head_differs;
+  logic [ FOLD-1:0] head_differs;
   logic [Depth-1:0] entry_differs;
 
   always_comb begin
@@ -198,7 +198,6 @@ module plm_wm_flip_queue
   `PLM_ASSERT_INIT(DepthPowerOfTwo, (1 << PtrW) == Depth)
   `PLM_ASSERT_INIT(WaysPowerOfTwo, (1 << WayW) == Ways && Ways > 1 && Rows > 1)
   `PLM_ASSERT_INIT(PushesFitWays, PORTS <= Ways)
-  `PLM_ASSERT_INIT(MarkFits,
-                   ROOM_MARK >= PORTS * INFLIGHT && ROOM_MARK < Depth)
+  `PLM_ASSERT_INIT(MarkFits, ROOM_MARK >= PORTS * INFLIGHT && ROOM_MARK < Depth)
 
 endmodule
