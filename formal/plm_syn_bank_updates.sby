@@ -1,4 +1,4 @@
-# Store bank updates, FIFO_DEPTH 8, WRITES 2, INFLIGHT 2, ROOM_MARK 4
+# Store bank updates, FIFO_DEPTH 8, WRITES 2, INFLIGHT 2, ROOM_MARK 4, four keys, two-bit values
 
 [options]
 mode bmc

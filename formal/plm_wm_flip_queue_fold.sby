@@ -1,4 +1,4 @@
-# Flip FIFO fold in the window memory bank, FIFO_DEPTH 8, FOLD 2, PORTS 2, INFLIGHT 2, ROOM_MARK 4
+# Flip FIFO fold in the window memory bank, FIFO_DEPTH 8, FOLD 2, PORTS 2, INFLIGHT 2, ROOM_MARK 4, four half-rows
 
 [options]
 mode bmc
