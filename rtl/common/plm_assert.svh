@@ -6,13 +6,9 @@
 // Proof properties take one expression, because the proof frontend reads no sequences. In
 // simulation they are concurrent assertions like the others, and a proof assumption is
 // checked there as an assertion on the unit's environment.
-`ifdef SYNTHESIS
-`define PLM_ASSERT(name, clk, rst_n, prop)
-`define PLM_COVER(name, clk, rst_n, prop)
-`define PLM_ASSERT_INIT(name, cond)
-`define PLM_PROVE(name, clk, rst_n, prop)
-`define PLM_ASSUME(name, clk, rst_n, prop)
-`elsif FORMAL
+// Test FORMAL ahead of SYNTHESIS, because read_slang defines SYNTHESIS on every read. Proof
+// scripts also undefine SYNTHESIS, so the proof helpers kept out of synthesis are read.
+`ifdef FORMAL
 `define PLM_ASSERT(name, clk, rst_n, prop)
 `define PLM_COVER(name, clk, rst_n, prop)
 `define PLM_ASSERT_INIT(name, cond)
@@ -20,6 +16,12 @@
   always @(posedge clk) if (rst_n) name : assert (prop);
 `define PLM_ASSUME(name, clk, rst_n, prop) \
   always @(posedge clk) if (rst_n) name : assume (prop);
+`elsif SYNTHESIS
+`define PLM_ASSERT(name, clk, rst_n, prop)
+`define PLM_COVER(name, clk, rst_n, prop)
+`define PLM_ASSERT_INIT(name, cond)
+`define PLM_PROVE(name, clk, rst_n, prop)
+`define PLM_ASSUME(name, clk, rst_n, prop)
 `else
 `define PLM_ASSERT(name, clk, rst_n, prop) \
   name : assert property (@(posedge clk) disable iff (!(rst_n)) (prop)) \
