@@ -8,7 +8,7 @@ BUILD     := build
 # Units not yet instantiated in the top, linted on their own
 LINT_UNITS :=
 
-.PHONY: all setup lint elab test test-long ci model synth clean
+.PHONY: all setup lint elab formal test test-long ci model synth clean
 
 all: ci
 
@@ -67,6 +67,10 @@ elab:
 	  hierarchy -check -top $(TOP); select =plm_bch_dec_* t:plm_bch_dec_* %u; \
 	  write_rtlil -selected $(ELAB)/boxes.il; select -clear; script syn/elab_checks.ys" || exit 1; \
 	$(PYTHON) syn/check_undriven.py --boxes $(ELAB)/boxes.il
+
+# Proofs of formal/*.sby, FORMAL_JOBS solver processes at once and FORMAL_TIMEOUT s each
+formal:
+	$(PYTHON) formal/run.py $(if $(FORMAL_JOBS),--jobs $(FORMAL_JOBS)) $(if $(FORMAL_TIMEOUT),--timeout $(FORMAL_TIMEOUT))
 
 test:
 	$(PYTHON) dv/run_tests.py --no-checks

@@ -4,20 +4,23 @@
 
 module plm_tx_fifo
   import plm_pkg::*;
-(
+#(
+    parameter int unsigned DEPTH = PLM_TX_FIFO_DEPTH,
+    parameter int unsigned WIDTH = PLM_W
+) (
     input  logic             clk_i,
     input  logic             rst_ni,
     input  logic             push_valid_i,
-    input  logic [PLM_W-1:0] push_data_i,
+    input  logic [WIDTH-1:0] push_data_i,
     output logic             push_ready_o,
     output logic             not_empty_o,
     input  logic             pop_i,
-    output logic [PLM_W-1:0] pop_data_o
+    output logic [WIDTH-1:0] pop_data_o
 );
 
-  localparam int unsigned AddrWidth = $clog2(PLM_TX_FIFO_DEPTH);
-  localparam int unsigned CountWidth = $clog2(PLM_TX_FIFO_DEPTH + 1);
-  localparam logic [CountWidth-1:0] Full = CountWidth'(PLM_TX_FIFO_DEPTH);
+  localparam int unsigned AddrWidth = $clog2(DEPTH);
+  localparam int unsigned CountWidth = $clog2(DEPTH + 1);
+  localparam logic [CountWidth-1:0] Full = CountWidth'(DEPTH);
 
   logic                  push;
   logic [ AddrWidth-1:0] write_ptr_q;
@@ -48,8 +51,8 @@ module plm_tx_fifo
   // No bypass is needed. A pop only takes a word counted at an earlier edge, so the RAM never
   // reads the address it writes in the same cycle.
   plm_ram_1r1w #(
-      .DEPTH(PLM_TX_FIFO_DEPTH),
-      .WIDTH(PLM_W)
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
   ) u_ram (
       .clk_i       (clk_i),
       .write_en_i  (push),
@@ -64,17 +67,28 @@ module plm_tx_fifo
   assign not_empty_o  = count_q != '0;
 
   // Check the invariants
-  `PLM_ASSERT_INIT(DepthPowerOfTwo, PLM_TX_FIFO_DEPTH == (1 << AddrWidth))
+  `PLM_ASSERT_INIT(DepthPowerOfTwo, DEPTH == (1 << AddrWidth))
   `PLM_ASSERT(PopNotEmpty, clk_i, rst_ni, pop_i |-> count_q != '0)
-  `PLM_ASSERT(CountBounded, clk_i, rst_ni, count_q <= Full)
-  `PLM_ASSERT(FullNotReady, clk_i, rst_ni, (count_q == Full) |-> !ready_q)
-  `PLM_ASSERT(NoSameAddress, clk_i, rst_ni, (push && pop_i) |-> write_ptr_q != read_ptr_q)
+  `PLM_PROVE(CountBounded, clk_i, rst_ni, count_q <= Full)
+  `PLM_PROVE(FullNotReady, clk_i, rst_ni, !(count_q == Full && ready_q))
+  `PLM_PROVE(NoSameAddress, clk_i, rst_ni, !(push && pop_i) || write_ptr_q != read_ptr_q)
 
 `ifndef SYNTHESIS
   logic [AddrWidth-1:0] pointer_gap;
+  logic                 settled_q;
+
   assign pointer_gap = write_ptr_q - read_ptr_q;
-  `PLM_ASSERT(PointersTrackCount, clk_i, rst_ni,
-              (count_q == Full) || (count_q == CountWidth'(pointer_gap)))
+
+  // Mark the edges after the first, from which tready follows the count
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) settled_q <= 1'b0;
+    else settled_q <= 1'b1;
+  end
+
+  `PLM_PROVE(PointersTrackCount, clk_i, rst_ni,
+             (count_q == Full) || (count_q == CountWidth'(pointer_gap)))
+  `PLM_PROVE(FullPointersMeet, clk_i, rst_ni, (count_q != Full) || (pointer_gap == '0))
+  `PLM_PROVE(ReadyUnlessFull, clk_i, rst_ni, !settled_q || ready_q || (count_q == Full))
 `endif
 
 endmodule
