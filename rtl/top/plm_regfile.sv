@@ -512,6 +512,54 @@ module plm_regfile
   `PLM_ASSERT(IrqFollowsStatus, clk_i, rst_ni, $past(rst_ni) |-> irq_o == $past
                                                (|(irq_status_q & irq_enable_q)))
 
+`ifndef SYNTHESIS
+  // Change nothing but the refused flag on a refused transmit write
+  logic                 tx_refused;
+  logic                 past_valid_q;
+  logic                 past_refused_q;
+  logic                 past_block_start_q;
+  logic                 past_rx_reset_q;
+  plm_code_e            past_code_next_q;
+  logic [         15:0] past_switch_at_q;
+  logic [PLM_ROW_W-1:0] past_inject_row_q;
+  logic [PLM_ROW_W-1:0] past_inject_col_q;
+  logic                 past_tx_reset_q;
+  logic [  PassesW-1:0] past_passes_q;
+  logic [  PassesW-1:0] past_passes_active_q;
+
+  assign tx_refused = tx_refused_here || tx_stat_i.refused;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) past_valid_q <= 1'b0;
+    else past_valid_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    past_refused_q       <= tx_refused;
+    past_block_start_q   <= rx_stat_i.block_start;
+    past_rx_reset_q      <= rx_reset_q;
+    past_code_next_q     <= code_next_q;
+    past_switch_at_q     <= switch_at_q;
+    past_inject_row_q    <= inject_row_q;
+    past_inject_col_q    <= inject_col_q;
+    past_tx_reset_q      <= tx_reset_q;
+    past_passes_q        <= passes_q;
+    past_passes_active_q <= passes_active_q;
+  end
+
+  `PLM_PROVE(RefusedChangesNothing, clk_i, rst_ni, !past_valid_q || !past_refused_q || (
+             code_next_q == past_code_next_q && switch_at_q == past_switch_at_q &&
+             inject_row_q == past_inject_row_q && inject_col_q == past_inject_col_q &&
+             tx_reset_q == past_tx_reset_q && passes_q == past_passes_q))
+  `PLM_PROVE(RefusedSetsFlag, clk_i, rst_ni, !past_valid_q || !past_refused_q ||
+             irq_status_q[PLM_IRQ_TX_REFUSED])
+  `PLM_PROVE(RefusedWithoutError, clk_i, rst_ni, !tx_refused || !apb_pslverr_o)
+
+  // Commit the pass count only at a receive block boundary
+  `PLM_PROVE(PassesAtBlockStart, clk_i, rst_ni, !past_valid_q || past_block_start_q ||
+             past_rx_reset_q || passes_active_q == past_passes_active_q)
+`endif
+
   // Check counters
   for (genvar cnt = 0; cnt < PLM_CNT_COUNT; cnt++) begin : g_counter_check
     `PLM_ASSERT(CounterHoldsMax, clk_i, rst_ni,

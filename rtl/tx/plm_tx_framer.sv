@@ -5,7 +5,13 @@
 module plm_tx_framer
   import plm_pkg::*;
   import plm_gf_pkg::*;
-(
+#(
+    // Proofs shorten the frame and the count, the slot and row timing needs PLM_WORDS
+    parameter int unsigned FRAME_WORDS   = PLM_WORDS,
+    parameter int unsigned FRAME_COUNT_W = 16,
+    parameter int unsigned SWITCH_MIN    = PLM_SWITCH_MIN,
+    parameter int unsigned SWITCH_MAX    = PLM_SWITCH_MAX
+) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic                     client_tvalid_i,
@@ -19,7 +25,7 @@ module plm_tx_framer
 
   localparam int unsigned PackerStages = 3;
   localparam int unsigned PhaseW = PLM_WORD_IDX_W;
-  localparam logic [PhaseW-1:0] LastPhase = PhaseW'(PLM_WORDS - 1);
+  localparam logic [PhaseW-1:0] LastPhase = PhaseW'(FRAME_WORDS - 1);
   localparam logic [PhaseW-1:0] CommitPhase = '0;
   localparam logic [PhaseW-1:0] SlotLoadPhase = PhaseW'(PLM_TX_COMMIT_LEAD - PLM_TX_SLOT_LEAD - 1);
   localparam logic [PhaseW-1:0] RowLoadPhase =
@@ -31,7 +37,7 @@ module plm_tx_framer
   localparam int unsigned InjectArmBit = 31;
   localparam logic [PLM_ROW_W-1:0] MaxRow = PLM_ROW_W'(PLM_N - 1);
 
-  localparam int unsigned FrameCountW = 16;
+  localparam int unsigned FrameCountW = FRAME_COUNT_W;
   localparam int unsigned FramesToGoW = 11;
 
   // Words of a frame in which a slot starts
@@ -99,8 +105,8 @@ module plm_tx_framer
   assign switch_target = req_i.wdata[FrameCountW-1:0];
   assign switch_distance = switch_target - committing_frame;
   assign switch_accept = req_i.switch_at_wr && !pending_after &&
-      switch_distance >= FrameCountW'(PLM_SWITCH_MIN) &&
-      switch_distance <= FrameCountW'(PLM_SWITCH_MAX);
+      switch_distance >= FrameCountW'(SWITCH_MIN) &&
+      switch_distance <= FrameCountW'(SWITCH_MAX);
   assign switch_refuse = req_i.switch_at_wr && !switch_accept;
 
   logic [PLM_ROW_W-1:0] inject_row;
@@ -299,7 +305,7 @@ module plm_tx_framer
   assign stat_o.switch_at = switch_at_q;
   assign stat_o.code = code_q;
   assign stat_o.next_code = pending_q ? new_code_q : code_q;
-  assign stat_o.frames_to_go = pending_q ? FramesToGoW'(switch_at_q - frame_count_q) : '0;
+  assign stat_o.frames_to_go = pending_q ? FramesToGoW'(FrameCountW'(switch_at_q - frame_count_q)) : '0;
   assign stat_o.frame_count = frame_count_q;
   assign stat_o.commit = commit;
   assign stat_o.switched = commit && switch_due;
@@ -307,14 +313,14 @@ module plm_tx_framer
 
   logic unused_bits;
   assign unused_bits = ^{
-      req_i.code_next_wr, req_i.wdata, frames_left[FrameCountW-1:PLM_COUNTDOWN_W]
+      req_i.code_next_wr, req_i.wdata, frames_left
   };
 
   // Check the invariants
   `PLM_ASSERT(OneRequest, clk_i, rst_ni, $onehot0({req_i.code_next_wr, req_i.switch_at_wr,
                                                    req_i.inject_wr}))
   `PLM_ASSERT(PendingAhead, clk_i, rst_ni,
-              pending_q |-> frames_left <= FrameCountW'(PLM_SWITCH_MAX))
+              pending_q |-> frames_left <= FrameCountW'(SWITCH_MAX))
   `PLM_ASSERT(CountdownInRange, clk_i, rst_ni, (commit && announce) |-> frames_left != '0)
   `PLM_ASSERT(SlotsInFrame, clk_i, rst_ni, slot_start_q |-> slots_on_q)
   `PLM_ASSERT(DataCountBounded, clk_i, rst_ni, data_count_q <= PLM_SLOT_CNT_W'(PLM_SLOTS_T3))
@@ -323,5 +329,174 @@ module plm_tx_framer
   `PLM_ASSERT_INIT(SlotCountT3, $countones(SlotStartT3) == PLM_SLOTS_T3)
   `PLM_ASSERT_INIT(SlotCountT4, $countones(SlotStartT4) == PLM_SLOTS_T4)
   `PLM_ASSERT_INIT(FirstSlotAtWordZero, SlotStartT3[0] && SlotStartT4[0])
+
+`ifndef SYNTHESIS
+  // Keep the frame counts in step
+  `PLM_PROVE(PhaseInFrame, clk_i, rst_ni, phase_q <= LastPhase)
+  `PLM_PROVE(FirstCycleCommits, clk_i, rst_ni, started_q || (commit && frame_count_q == '0 &&
+             next_frame_q == '0 && frame_after_next_q == FrameCountW'(1)))
+  `PLM_PROVE(CountsInStep, clk_i, rst_ni, !started_q || (
+             next_frame_q == frame_count_q + FrameCountW'(1) &&
+             frame_after_next_q == frame_count_q + FrameCountW'(2)))
+
+  // Follow a switch by counting commits down to the switch frame
+  // The reference takes the distance once, at the write, and never compares frame counts
+  // afterwards, so a wrong compare across the count wrap shows as a mismatch.
+  logic      [FrameCountW-1:0] ref_committing;
+  logic      [FrameCountW-1:0] ref_distance;
+  logic                        ref_pending_after;
+  logic                        ref_accept;
+  logic                        ref_switch;
+  logic                        ref_pending_q;
+  logic      [FrameCountW-1:0] ref_left_q;
+  logic      [FrameCountW-1:0] ref_target_q;
+  plm_code_e                   ref_new_code_q;
+  plm_code_e                   ref_code_q;
+
+  assign ref_committing = !started_q ? FrameCountW'(1) :
+      frame_count_q + (commit ? FrameCountW'(2) : FrameCountW'(1));
+  assign ref_distance = switch_target - ref_committing;
+  assign ref_switch = commit && ref_pending_q && ref_left_q == '0;
+  assign ref_pending_after = ref_pending_q && !ref_switch;
+  assign ref_accept = req_i.switch_at_wr && !ref_pending_after &&
+      ref_distance >= FrameCountW'(SWITCH_MIN) && ref_distance <= FrameCountW'(SWITCH_MAX);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_pending_q  <= 1'b0;
+      ref_left_q     <= '0;
+      ref_target_q   <= '0;
+      ref_new_code_q <= PLM_CODE_T3;
+    end else if (ref_accept) begin
+      ref_pending_q  <= 1'b1;
+      ref_left_q     <= ref_distance;
+      ref_target_q   <= switch_target;
+      ref_new_code_q <= req_i.code_next;
+    end else if (ref_switch) begin
+      ref_pending_q <= 1'b0;
+    end else if (commit && ref_pending_q) begin
+      ref_left_q <= ref_left_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ref_code_q <= PLM_CODE_T3;
+    else if (commit) ref_code_q <= !started_q ? code_init_i : (ref_switch ? ref_new_code_q : ref_code_q);
+  end
+
+  `PLM_PROVE(ReferenceLeftInRange, clk_i, rst_ni, !ref_pending_q || (started_q &&
+             ref_left_q == ref_target_q - frame_count_q - FrameCountW'(1) &&
+             ref_left_q <= FrameCountW'(SWITCH_MAX)))
+  `PLM_PROVE(SwitchAcceptRule, clk_i, rst_ni, switch_accept == ref_accept)
+  `PLM_PROVE(PendingAsReference, clk_i, rst_ni, pending_q == ref_pending_q)
+  `PLM_PROVE(PendingAfterAsReference, clk_i, rst_ni, pending_after == ref_pending_after)
+  `PLM_PROVE(SwitchHeld, clk_i, rst_ni, !ref_pending_q || (switch_at_q == ref_target_q &&
+             new_code_q == ref_new_code_q))
+  `PLM_PROVE(SwitchFrameAsReference, clk_i, rst_ni, (commit && switch_due) == ref_switch)
+  `PLM_PROVE(CodeAsReference, clk_i, rst_ni, !started_q || code_q == ref_code_q)
+  `PLM_PROVE(FramesToGoAsReference, clk_i, rst_ni, !ref_pending_q ||
+             stat_o.frames_to_go == FramesToGoW'(ref_left_q + FrameCountW'(1)))
+
+  // Check the frame field of every commit against the reference
+  logic      ref_field_due_q;
+  plm_code_e ref_field_code_q;
+  plm_code_e ref_field_next_q;
+  logic      [PLM_COUNTDOWN_W-1:0] ref_field_countdown_q;
+  logic      [FrameCountW-1:0] ref_field_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_field_due_q       <= 1'b0;
+      ref_field_code_q      <= PLM_CODE_T3;
+      ref_field_next_q      <= PLM_CODE_T3;
+      ref_field_countdown_q <= '0;
+      ref_field_count_q     <= '0;
+    end else begin
+      ref_field_due_q <= commit;
+      if (commit) begin
+        ref_field_count_q <= !started_q ? '0 : frame_count_q + FrameCountW'(1);
+        if (!started_q) begin
+          ref_field_code_q      <= code_init_i;
+          ref_field_next_q      <= code_init_i;
+          ref_field_countdown_q <= '0;
+        end else if (ref_switch) begin
+          ref_field_code_q      <= ref_new_code_q;
+          ref_field_next_q      <= ref_new_code_q;
+          ref_field_countdown_q <= '0;
+        end else begin
+          ref_field_code_q      <= ref_code_q;
+          ref_field_next_q      <= ref_pending_q ? ref_new_code_q : ref_code_q;
+          ref_field_countdown_q <= ref_pending_q ? PLM_COUNTDOWN_W'(ref_left_q) : '0;
+        end
+      end
+    end
+  end
+
+  `PLM_PROVE(FrameFieldAsReference, clk_i, rst_ni, !ref_field_due_q || (
+             frame_field_q.frame_count == 16'(ref_field_count_q) &&
+             frame_field_q.code == ref_field_code_q &&
+             frame_field_q.next_code == ref_field_next_q &&
+             frame_field_q.countdown == ref_field_countdown_q))
+  `PLM_PROVE(CountdownBeforeSwitch, clk_i, rst_ni, !(ref_field_due_q && ref_field_next_q !=
+             ref_field_code_q) || ref_field_countdown_q != '0)
+
+  // Change committed state only at a commit, and nothing after a refused request
+  logic                        past_commit_q;
+  logic                        past_switch_refuse_q;
+  logic                        past_inject_refuse_q;
+  logic                        past_switched_q;
+  plm_code_e                   past_code_q;
+  plm_ff_t                     past_field_q;
+  logic                        past_flip_q;
+  logic      [PLM_ROW_W-1:0]   past_flip_row_q;
+  logic      [PLM_ROW_W-1:0]   past_flip_col_q;
+  logic                        past_pending_q;
+  logic      [FrameCountW-1:0] past_switch_at_q;
+  plm_code_e                   past_new_code_q;
+  logic                        past_armed_q;
+  logic      [PLM_ROW_W-1:0]   past_inject_row_q;
+  logic      [PLM_ROW_W-1:0]   past_inject_col_q;
+  logic                        past_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    past_commit_q        <= commit;
+    past_switch_refuse_q <= switch_refuse;
+    past_inject_refuse_q <= inject_refuse;
+    past_switched_q      <= commit && switch_due;
+    past_code_q          <= code_q;
+    past_field_q         <= frame_field_q;
+    past_flip_q          <= frame_flip_q;
+    past_flip_row_q      <= frame_flip_row_q;
+    past_flip_col_q      <= frame_flip_col_q;
+    past_pending_q       <= pending_q;
+    past_switch_at_q     <= switch_at_q;
+    past_new_code_q      <= new_code_q;
+    past_armed_q         <= inject_armed_q;
+    past_inject_row_q    <= inject_row_q;
+    past_inject_col_q    <= inject_col_q;
+  end
+
+  `PLM_PROVE(CommitOnlyAtBoundary, clk_i, rst_ni, !past_valid_q || past_commit_q || (
+             code_q == past_code_q && frame_field_q == past_field_q &&
+             frame_flip_q == past_flip_q && frame_flip_row_q == past_flip_row_q &&
+             frame_flip_col_q == past_flip_col_q))
+  `PLM_PROVE(RefusedSwitchChangesNothing, clk_i, rst_ni, !past_valid_q ||
+             !past_switch_refuse_q || (pending_q == (past_pending_q && !past_switched_q) &&
+             switch_at_q == past_switch_at_q && new_code_q == past_new_code_q))
+  `PLM_PROVE(RefusedInjectChangesNothing, clk_i, rst_ni, !past_valid_q ||
+             !past_inject_refuse_q || (inject_armed_q == (past_armed_q && !past_commit_q) &&
+             inject_row_q == past_inject_row_q && inject_col_q == past_inject_col_q))
+  `PLM_PROVE(InjectRangeRule, clk_i, rst_ni, inject_refuse == (req_i.inject_wr && (
+             32'(inject_row) >= PLM_N || 32'(inject_col) >= PLM_N)))
+  `PLM_PROVE(RefusedFlagged, clk_i, rst_ni, stat_o.refused == (switch_refuse || inject_refuse))
+`endif
 
 endmodule
