@@ -5,7 +5,10 @@
 module plm_rx_framer
   import plm_pkg::*;
   import plm_rx_framer_pkg::*;
-(
+#(
+    // Proofs shorten the frame, delivery downstream needs PLM_WORDS
+    parameter int unsigned FRAME_WORDS = PLM_WORDS
+) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic                     line_valid_i,
@@ -27,7 +30,7 @@ module plm_rx_framer
   localparam int unsigned ShiftStages = 2;
   localparam int unsigned OutTap = LatencyWords - ShiftStages;
   localparam int unsigned LineDepth = OutTap + 1;
-  localparam int unsigned LastIndex = PLM_WORDS - 1;
+  localparam int unsigned LastIndex = FRAME_WORDS - 1;
   localparam int unsigned LastTailStep = PLM_RX_TAIL_STEPS - 1;
   localparam int unsigned FrameCountW = 16;
   localparam int unsigned CoarseW = 4;
@@ -91,7 +94,9 @@ module plm_rx_framer
   // Track candidate runs while hunting
   logic [PLM_RX_LANES-1:0] lock_lanes;
 
-  plm_rx_hunt u_hunt (
+  plm_rx_hunt #(
+      .FRAME_WORDS(FRAME_WORDS)
+  ) u_hunt (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .step_i      (step_q),
@@ -470,5 +475,34 @@ module plm_rx_framer
   `PLM_ASSERT(SlipWhileLocked, clk_i, rst_ni, slip_q |-> locked_q)
   `PLM_ASSERT(PaceWithoutWord, clk_i, rst_ni, !(pace_q && word_valid_q))
   `PLM_ASSERT(PaceOutsideBlock, clk_i, rst_ni, step_q && pace |-> !block_open_q)
+
+`ifndef SYNTHESIS
+  // Count bad frames in a row apart from the lock tracker
+  logic       frame_step;
+  logic       frame_good;
+  logic       frame_bad;
+  logic       lock_rise;
+  logic       lock_fall;
+  logic [2:0] ref_bad_run_q;
+
+  assign frame_step = step_q && frame_due;
+  assign frame_good = frame_step && ((exact_hit && exact_lane.good) || (!exact_hit && slip_found));
+  assign frame_bad = frame_step && !frame_good;
+  assign lock_rise = step_q && !locked_q && locked_d;
+  assign lock_fall = step_q && locked_q && !locked_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ref_bad_run_q <= '0;
+    else if (lock_rise || frame_good || lock_fall) ref_bad_run_q <= '0;
+    else if (frame_bad) ref_bad_run_q <= ref_bad_run_q + 1'b1;
+  end
+
+  `PLM_PROVE(LockOnCompletedRun, clk_i, rst_ni, lock_rise == (step_q && !locked_q && |lock_lanes))
+  `PLM_PROVE(LossOnFourthBad, clk_i, rst_ni,
+             lock_fall == (frame_bad && ref_bad_run_q == 3'(PLM_RX_LOSS_FRAMES - 1)))
+  `PLM_PROVE(BadRunAsReference, clk_i, rst_ni, ref_bad_run_q < 3'(PLM_RX_LOSS_FRAMES) &&
+             (!locked_q || bad_count_q == PLM_RX_BAD_W'(ref_bad_run_q)))
+  `PLM_PROVE(HuntWithoutBadRun, clk_i, rst_ni, locked_q || ref_bad_run_q == '0)
+`endif
 
 endmodule

@@ -5,7 +5,9 @@
 module plm_rx_hunt
   import plm_pkg::*;
   import plm_rx_framer_pkg::*;
-(
+#(
+    parameter int unsigned FRAME_WORDS = PLM_WORDS
+) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            step_i,
@@ -14,7 +16,7 @@ module plm_rx_hunt
     output logic         [PLM_RX_LANES-1:0] lock_lanes_o
 );
 
-  localparam int unsigned Depth = PLM_WORDS;
+  localparam int unsigned Depth = FRAME_WORDS;
   localparam int unsigned AddrW = $clog2(Depth);
   localparam int unsigned EntryW = $bits(plm_rx_run_t) * PLM_RX_LANES;
   localparam int unsigned RunMax = (1 << PLM_RX_RUN_W) - 1;
@@ -122,5 +124,120 @@ module plm_rx_hunt
   `PLM_ASSERT(LockOnlyOnCandidate, clk_i, rst_ni, (lock_lanes_q & ~run_valid) == '0)
   `PLM_ASSERT(AddressInRange, clk_i, rst_ni, 32'(read_addr_q) < Depth)
   `PLM_ASSERT(ReadAfterFill, clk_i, rst_ni, read_valid_q |-> filled_q)
+
+  // Keep a read of an entry apart from its write two steps later
+  `PLM_ASSERT_INIT(DepthCoversPipeline, Depth > 2)
+
+`ifndef SYNTHESIS
+  // Chain runs again from a plain history of written entries
+  // The history is a ring of the last 2 * Depth - 1 writes. At a step it holds the entries of
+  // the results two to 2 * Depth steps back, so a lock needs a link to the result Depth back and
+  // from there to the one 2 * Depth back.
+  localparam int unsigned HistoryDepth = 2 * Depth - 1;
+  localparam int unsigned HistoryW = $clog2(HistoryDepth + 1);
+
+  typedef struct packed {
+    logic                    valid;
+    logic [PLM_RX_OFS_W-1:0] offset;
+    logic [15:0]             frame_count;
+  } ref_entry_t;
+
+  typedef ref_entry_t [PLM_RX_LANES-1:0] ref_entries_t;
+
+  ref_entries_t                  ref_new_q;
+  ref_entries_t                  ref_written;
+  ref_entries_t                  ref_history_q [HistoryDepth];
+  logic         [  HistoryW-1:0] ref_head_q;
+  logic         [  HistoryW-1:0] ref_pushes_q;
+  logic         [PLM_RX_LANES-1:0] ref_lock;
+
+  function automatic logic [HistoryW-1:0] ref_slot(logic [HistoryW-1:0] head, int unsigned back);
+    return (32'(head) >= back) ? HistoryW'(32'(head) - back) :
+        HistoryW'(32'(head) + HistoryDepth - back);
+  endfunction
+
+  function automatic logic ref_link(ref_entry_t later, ref_entry_t earlier);
+    return later.valid && earlier.valid && later.offset == earlier.offset &&
+        later.frame_count == earlier.frame_count + 16'd1;
+  endfunction
+
+  always_comb begin
+    ref_entries_t one_frame_back;
+    ref_entries_t two_frames_back;
+    one_frame_back  = ref_history_q[ref_slot(ref_head_q, Depth - 1)];
+    two_frames_back = ref_history_q[ref_slot(ref_head_q, 2 * Depth - 1)];
+    for (int lane = 0; lane < PLM_RX_LANES; lane++) begin
+      ref_entry_t result;
+      result.valid = lanes_i[lane].hit && lanes_i[lane].good;
+      result.offset = lanes_i[lane].offset;
+      result.frame_count = lanes_i[lane].copy.frame_count;
+      one_frame_back[lane].valid = one_frame_back[lane].valid && 32'(ref_pushes_q) >= Depth - 1;
+      two_frames_back[lane].valid = two_frames_back[lane].valid &&
+          32'(ref_pushes_q) >= 2 * Depth - 1;
+      ref_lock[lane] = result.valid && lanes_i[lane].agreed &&
+          ref_link(result, one_frame_back[lane]) &&
+          ref_link(one_frame_back[lane], two_frames_back[lane]);
+      ref_written[lane] = ref_new_q[lane];
+      ref_written[lane].valid = ref_new_q[lane].valid && hunting_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_new_q    <= '0;
+      ref_head_q   <= '0;
+      ref_pushes_q <= '0;
+    end else if (step_i) begin
+      for (int lane = 0; lane < PLM_RX_LANES; lane++) begin
+        ref_new_q[lane].valid <= lanes_i[lane].hit && lanes_i[lane].good;
+        ref_new_q[lane].offset <= lanes_i[lane].offset;
+        ref_new_q[lane].frame_count <= lanes_i[lane].copy.frame_count;
+      end
+      ref_head_q <= (ref_head_q == HistoryW'(HistoryDepth - 1)) ? '0 : ref_head_q + 1'b1;
+      if (ref_pushes_q != HistoryW'(HistoryDepth)) ref_pushes_q <= ref_pushes_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_i) ref_history_q[ref_head_q] <= ref_written;
+  end
+
+  `PLM_PROVE(LockOnThirdGoodFrame, clk_i, rst_ni, !step_i || lock_lanes_d == ref_lock)
+
+  // Hold every register between steps, so a line gap cannot change a run
+  logic                    past_valid_q;
+  logic                    past_step_q;
+  logic [       AddrW-1:0] past_read_addr_q;
+  logic [       AddrW-1:0] past_run_addr_q;
+  logic [       AddrW-1:0] past_write_addr_q;
+  logic                    past_filled_q;
+  logic                    past_read_valid_q;
+  logic [      EntryW-1:0] past_read_data_q;
+  run_entries_t            past_runs_q;
+  logic [PLM_RX_LANES-1:0] past_lock_lanes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) past_valid_q <= 1'b0;
+    else past_valid_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    past_step_q       <= step_i;
+    past_read_addr_q  <= read_addr_q;
+    past_run_addr_q   <= run_addr_q;
+    past_write_addr_q <= write_addr_q;
+    past_filled_q     <= filled_q;
+    past_read_valid_q <= read_valid_q;
+    past_read_data_q  <= read_data;
+    past_runs_q       <= runs_q;
+    past_lock_lanes_q <= lock_lanes_q;
+  end
+
+  `PLM_PROVE(HoldBetweenSteps, clk_i, rst_ni, !past_valid_q || past_step_q || (
+             read_addr_q == past_read_addr_q && run_addr_q == past_run_addr_q &&
+             write_addr_q == past_write_addr_q && filled_q == past_filled_q &&
+             read_valid_q == past_read_valid_q && read_data == past_read_data_q &&
+             runs_q == past_runs_q && lock_lanes_q == past_lock_lanes_q))
+`endif
 
 endmodule
