@@ -79,10 +79,12 @@ module plm_rx_framer_props
 
   for (genvar lane = 0; lane < PLM_RX_LANES; lane++) begin : g_lane
     localparam int unsigned Base = lane * PLM_RX_LANE_SPAN;
-    localparam int unsigned Limit = Base + PLM_RX_LANE_SPAN < PLM_W ? Base + PLM_RX_LANE_SPAN : PLM_W;
+    localparam int unsigned Limit =
+        Base + PLM_RX_LANE_SPAN < PLM_W ? Base + PLM_RX_LANE_SPAN : PLM_W;
 
     `PLM_ASSUME(OffsetInLane, clk_i, rst_ni, !u_framer.lanes[lane].hit || (
-                32'(u_framer.lanes[lane].offset) >= Base && 32'(u_framer.lanes[lane].offset) < Limit))
+                32'(u_framer.lanes[lane].offset) >= Base &&
+                32'(u_framer.lanes[lane].offset) < Limit))
   end
 
   // Reach a lock, and a loss after it

@@ -1,14 +1,14 @@
-# size: FRAME_WORDS=3 GAP_MAX=-1
+# size: FRAME_WORDS=3 GAP_MAX=0
 
 [options]
 mode cover
-depth 45
+depth 34
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -U SYNTHESIS -D FORMAL -I . plm_pkg.sv plm_gf_pkg.sv plm_rx_framer_pkg.sv plm_ram_1r1w.sv plm_rx_hunt.sv plm_rx_align.sv plm_rx_sched.sv plm_rx_framer.sv plm_rx_framer_props.sv --blackboxed-module plm_rx_align --top plm_rx_framer_props -G FRAME_WORDS=3 -G GAP_MAX=-1
+read_slang -U SYNTHESIS -D FORMAL -I . plm_pkg.sv plm_gf_pkg.sv plm_rx_framer_pkg.sv plm_ram_1r1w.sv plm_rx_hunt.sv plm_rx_align.sv plm_rx_sched.sv plm_rx_framer.sv plm_rx_framer_props.sv --blackboxed-module plm_rx_align --top plm_rx_framer_props -G FRAME_WORDS=3 -G GAP_MAX=0
 hierarchy -top plm_rx_framer_props
 cutpoint -blackbox
 prep -top plm_rx_framer_props

@@ -2,7 +2,7 @@
 
 [options]
 mode cover
-depth 80
+depth 70
 
 [engines]
 smtbmc yices

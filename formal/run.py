@@ -53,7 +53,7 @@ class Proof:
 
 
 def parse(path):
-    # Read the sections a report needs, an unknown or missing one stops the run
+    # Read mode, depth, engines and size, a line that cannot be read stops the run
     proof = Proof(path)
     section = None
     sizes = []
@@ -81,6 +81,8 @@ def parse(path):
             key, value = fields
             if key == "mode":
                 proof.mode = value
+            elif key == "expect" and value != "pass":
+                raise SbyError(f"line {number}: expect {value} would report a failure as a pass")
             elif key == "depth":
                 if not value.isdigit():
                     raise SbyError(f"line {number}: depth '{value}' is not a number")

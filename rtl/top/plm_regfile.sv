@@ -526,6 +526,7 @@ module plm_regfile
   logic                 past_tx_reset_q;
   logic [  PassesW-1:0] past_passes_q;
   logic [  PassesW-1:0] past_passes_active_q;
+  logic                 past_irq_pending_q;
 
   assign tx_refused = tx_refused_here || tx_stat_i.refused;
 
@@ -545,6 +546,7 @@ module plm_regfile
     past_tx_reset_q      <= tx_reset_q;
     past_passes_q        <= passes_q;
     past_passes_active_q <= passes_active_q;
+    past_irq_pending_q   <= |(irq_status_q & irq_enable_q);
   end
 
   `PLM_PROVE(RefusedChangesNothing, clk_i, rst_ni, !past_valid_q || !past_refused_q || (
@@ -554,6 +556,7 @@ module plm_regfile
   `PLM_PROVE(RefusedSetsFlag, clk_i, rst_ni, !past_valid_q || !past_refused_q ||
              irq_status_q[PLM_IRQ_TX_REFUSED])
   `PLM_PROVE(RefusedWithoutError, clk_i, rst_ni, !tx_refused || !apb_pslverr_o)
+  `PLM_PROVE(IrqOneEdgeBehind, clk_i, rst_ni, !past_valid_q || irq_o == past_irq_pending_q)
 
   // Commit the pass count only at a receive block boundary
   `PLM_PROVE(PassesAtBlockStart, clk_i, rst_ni, !past_valid_q || past_block_start_q ||

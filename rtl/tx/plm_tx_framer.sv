@@ -305,7 +305,8 @@ module plm_tx_framer
   assign stat_o.switch_at = switch_at_q;
   assign stat_o.code = code_q;
   assign stat_o.next_code = pending_q ? new_code_q : code_q;
-  assign stat_o.frames_to_go = pending_q ? FramesToGoW'(FrameCountW'(switch_at_q - frame_count_q)) : '0;
+  assign stat_o.frames_to_go = pending_q ?
+      FramesToGoW'(FrameCountW'(switch_at_q - frame_count_q)) : '0;
   assign stat_o.frame_count = frame_count_q;
   assign stat_o.commit = commit;
   assign stat_o.switched = commit && switch_due;
@@ -381,7 +382,8 @@ module plm_tx_framer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) ref_code_q <= PLM_CODE_T3;
-    else if (commit) ref_code_q <= !started_q ? code_init_i : (ref_switch ? ref_new_code_q : ref_code_q);
+    else if (commit) ref_code_q <= !started_q ? code_init_i :
+        (ref_switch ? ref_new_code_q : ref_code_q);
   end
 
   `PLM_PROVE(ReferenceLeftInRange, clk_i, rst_ni, !ref_pending_q || (started_q &&

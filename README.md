@@ -62,6 +62,7 @@ command below.
 | `make lint` | Verilator `-Wall` and slang on the shipped build, waivers with reasons in `rtl/lint/verilator.vlt` |
 | `make elab` | Yosys reads the design flat with the component decoders as black boxes, checks each decoder width on its own, and rejects latches, combinational loops, used nets without a driver and multiply driven nets. `syn/check_undriven.py` finds variables that no process drives |
 | `make test` | Unit and top-level tests, the mutant runs included |
+| `make formal` | SymbiYosys proofs of the control units at small sizes (`formal/*.sby`), one line per proof, see [Proofs](#proofs) |
 | `make test-long` | 420-block residual-error runs in both codes with the stored-syndrome check, outside CI |
 | `make synth` | OpenROAD flow synthesis and timing of each unit at full size, then of the receive core and the block assembled from their parts, outside CI (`UNIT=<name>` for one) |
 | `make -C syn netlist UNIT=<name>` | Icarus simulation of a unit's synthesis netlist against the reference model (`plm_bch_dec`, `plm_tx_framer`), outside CI |
@@ -112,6 +113,40 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | Planted faults caught | 30, at most two waived | 27 of 30 killed, m036 proved equivalent by eqy, m011 and m034 survive and are waived. The six rows of the rebuilt decode loop were drawn again on the new RTL | `make test` (`mutants`) |
 | `.ci/run` time, clean clone | about 10 minutes on 8 cores, 45 minutes on two cores | 10 minutes 44 s on 8 cores, 68 CPU-minutes, of which the top-level testbench build took 306 s wall, `elab` 263 s and the mutant run 262 s with four mutants side by side. 36 minutes 22 s on two cores (`taskset` on two of the 8 cores while synthesis runs used the others), 67 CPU-minutes, measured before the mutant run was given its cores whole, which changes nothing on two cores. Both with an empty HOME and compiler cache, 162 passed, 0 failed, 9 known failures | `bash .ci/run`, CPU totals from `dv/run_tests.py` |
 
+## Proofs
+
+`make formal` runs every `formal/*.sby` with SymbiYosys, several side by side
+(`FORMAL_JOBS` solver processes, or the cores granted by the test runner), and
+prints one line per proof with its size, mode, depth, result and time. A proof
+that fails, is not decided, times out, cannot be read or holds no assertion
+fails the target.
+
+The units are proved at small sizes. Their depths, frame lengths and count
+widths are parameters whose defaults are the shipped values, so only the full
+size ships. Each property sits in the unit as a `PLM_PROVE` line, so every
+simulation checks it as well, and the harness in `formal/` adds the
+environment assumptions. Every proof has a cover run on the same harness that
+reaches the events it is about, which shows that its assumptions leave real
+traffic. Unbounded proofs hold in every reachable state of the small unit.
+Induction proofs hold there too, and the depth is the induction length.
+
+| Property | Size | Result | Depth | Proof in `make formal` |
+|---|---|---|---|---|
+| Transmit FIFO: a freely chosen accepted word is the one read out at its turn, so no word is lost, duplicated or reordered. The count never passes the depth, and `tready` is low exactly when the FIFO is full, from the edge after reset. Pops are assumed only while a word is held, as the framer pops | depth 4, 2-bit words | proved | unbounded (abc pdr) | `plm_tx_fifo_data` |
+| Transmit FIFO reaches full and pops a word that waited behind a full FIFO | depth 4, 2-bit words | covered | 16 | `plm_tx_fifo_reach` |
+| Transmit switch: a `TX_SWITCH_AT` write is accepted exactly when (T - F) mod 2^W is within the switch range. Every frame from F to T - 1 carries the new code as `next_code` and T minus its count as `countdown`, frame T is the first in the new code with `countdown` 0, and `pending` clears in its commit cycle. A reference counts commits down from the write, so a compare across the count wrap is checked. The code, the frame field and the injection change only at a commit, and a refused switch or injection changes nothing | 2-word frames, 5-bit frame count, switch range 3 to 20 | proved | induction, 8 | `plm_tx_framer_switch` |
+| Transmit switch reaches a switch across the count wrap and a refused switch while pending | as above | covered | 70 | `plm_tx_framer_reach` |
+| Register file with the transmitter: a refused `TX_CODE_NEXT`, `TX_SWITCH_AT` or `TX_INJECT` write changes no register and sets `TX_REFUSED`, without `PSLVERR`. The transmitter refuses only a forwarded request, `TX_SWITCH_AT` reads back the pending target, and the pass count takes effect only at a receive block start. The transmitter's own properties hold with the register file driving it | 3-word frames, 5-bit frame count, switch range 3 to 20 | proved | induction, 8 | `plm_regfile_commit` |
+| Register file reaches each kind of refusal and a switch | as above | covered | 30 | `plm_regfile_reach` |
+| Receive lock: hunting locks exactly on the third good frame at one offset, with counts rising by one and the third frame agreed, counting only entries written while hunting. A reference chains runs again from a plain history of the lane results | 3-word frames, a valid line word every cycle, alignment search cut out | proved | induction, 12 | `plm_rx_framer_lock` |
+| Receive loss: lock falls exactly at the fourth bad frame in a row and at no other time, and a lock starts only on a completed run | 3-word frames, any line gaps, alignment search cut out | proved | induction, 12 | `plm_rx_framer_loss` |
+| Receive hunt: no run register, address or read data changes between valid line words | 3-word frames, any line gaps | proved | induction, 4 | `plm_rx_framer_gaps` |
+| Receive framer reaches lock, loss and relock, on a line without gaps, which the proofs with gaps only widen | 3-word frames, a valid line word every cycle | covered | 34 | `plm_rx_framer_reach` |
+
+With the alignment search cut out, its lanes are free inputs. The harness
+keeps only what the search guarantees: no hit at the first step after reset
+and a hit only at an offset of the lane's own span.
+
 ## Known issues
 
 | Item | Reason |
@@ -133,3 +168,5 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | The stored-syndrome checker waits for slots with queued flips instead of accounting for them | Pairs whose blocks are not settled are checked at a later boundary. Each run prints how many waited (`deferred`) |
 | The Murphi models are cut down | The decode pipeline model has two banks, two codewords a pair in groups of one, two window pairs in a five-slot ring and one write a bank a cycle, and leaves out the window memory FIFOs, merging inside a group, the store bank's arrival and write-back registers and the issue deadline. The code switch model uses countdowns of 2 and 3 frames and a frame count modulo 8 (`model/README.rst`) |
 | The decoder's unit test takes more than a minute on first run | Vector generation with galois and the Verilator build dominate |
+| The proofs cannot run the whole block at a small size | The block side (480) and the field (GF(2^10)) are package constants, not parameters, so the frame, the codec and the decode loop keep their full size. Only the control units whose depths, frame lengths and count widths are parameters are proved, at small sizes (see [Proofs](#proofs)) |
+| The receive lock proof assumes a valid line word in every cycle | With gaps its induction did not close within 600 s, neither with one-cycle gaps at length 24 nor with abc pdr. `plm_rx_framer_gaps` proves that no hunt register changes between valid words, so a gap only delays the runs, and the loss proof allows any gaps |
