@@ -487,9 +487,9 @@ module plm_rx_framer
 
   assign frame_step = step_q && frame_due;
   assign frame_good = frame_step && ((exact_hit && exact_lane.good) || (!exact_hit && slip_found));
-  assign frame_bad = frame_step && !frame_good;
-  assign lock_rise = step_q && !locked_q && locked_d;
-  assign lock_fall = step_q && locked_q && !locked_d;
+  assign frame_bad  = frame_step && !frame_good;
+  assign lock_rise  = step_q && !locked_q && locked_d;
+  assign lock_fall  = step_q && locked_q && !locked_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) ref_bad_run_q <= '0;
@@ -500,8 +500,9 @@ module plm_rx_framer
   `PLM_PROVE(LockOnCompletedRun, clk_i, rst_ni, lock_rise == (step_q && !locked_q && |lock_lanes))
   `PLM_PROVE(LossOnFourthBad, clk_i, rst_ni,
              lock_fall == (frame_bad && ref_bad_run_q == 3'(PLM_RX_LOSS_FRAMES - 1)))
-  `PLM_PROVE(BadRunAsReference, clk_i, rst_ni, ref_bad_run_q < 3'(PLM_RX_LOSS_FRAMES) &&
-             (!locked_q || bad_count_q == PLM_RX_BAD_W'(ref_bad_run_q)))
+  `PLM_PROVE(
+      BadRunAsReference, clk_i, rst_ni,
+      ref_bad_run_q < 3'(PLM_RX_LOSS_FRAMES) && (!locked_q || bad_count_q == PLM_RX_BAD_W'(ref_bad_run_q)))
   `PLM_PROVE(HuntWithoutBadRun, clk_i, rst_ni, locked_q || ref_bad_run_q == '0)
 `endif
 

@@ -144,11 +144,11 @@ module plm_rx_hunt
 
   typedef ref_entry_t [PLM_RX_LANES-1:0] ref_entries_t;
 
-  ref_entries_t                  ref_new_q;
-  ref_entries_t                  ref_written;
-  ref_entries_t                  ref_history_q [HistoryDepth];
-  logic         [  HistoryW-1:0] ref_head_q;
-  logic         [  HistoryW-1:0] ref_pushes_q;
+  ref_entries_t                    ref_new_q;
+  ref_entries_t                    ref_written;
+  ref_entries_t                    ref_history_q[HistoryDepth];
+  logic         [    HistoryW-1:0] ref_head_q;
+  logic         [    HistoryW-1:0] ref_pushes_q;
   logic         [PLM_RX_LANES-1:0] ref_lock;
 
   function automatic logic [HistoryW-1:0] ref_slot(logic [HistoryW-1:0] head, int unsigned back);
@@ -164,8 +164,8 @@ module plm_rx_hunt
   always_comb begin
     ref_entries_t one_frame_back;
     ref_entries_t two_frames_back;
-    one_frame_back  = ref_history_q[ref_slot(ref_head_q, Depth - 1)];
-    two_frames_back = ref_history_q[ref_slot(ref_head_q, 2 * Depth - 1)];
+    one_frame_back  = ref_history_q[ref_slot(ref_head_q, Depth-1)];
+    two_frames_back = ref_history_q[ref_slot(ref_head_q, 2*Depth-1)];
     for (int lane = 0; lane < PLM_RX_LANES; lane++) begin
       ref_entry_t result;
       result.valid = lanes_i[lane].hit && lanes_i[lane].good;
@@ -174,9 +174,8 @@ module plm_rx_hunt
       one_frame_back[lane].valid = one_frame_back[lane].valid && 32'(ref_pushes_q) >= Depth - 1;
       two_frames_back[lane].valid = two_frames_back[lane].valid &&
           32'(ref_pushes_q) >= 2 * Depth - 1;
-      ref_lock[lane] = result.valid && lanes_i[lane].agreed &&
-          ref_link(result, one_frame_back[lane]) &&
-          ref_link(one_frame_back[lane], two_frames_back[lane]);
+      ref_lock[lane] = result.valid && lanes_i[lane].agreed && ref_link(
+          result, one_frame_back[lane]) && ref_link(one_frame_back[lane], two_frames_back[lane]);
       ref_written[lane] = ref_new_q[lane];
       ref_written[lane].valid = ref_new_q[lane].valid && hunting_i;
     end
@@ -205,16 +204,16 @@ module plm_rx_hunt
   `PLM_PROVE(LockOnThirdGoodFrame, clk_i, rst_ni, !step_i || lock_lanes_d == ref_lock)
 
   // Hold every register between steps, so a line gap cannot change a run
-  logic                    past_valid_q;
-  logic                    past_step_q;
-  logic [       AddrW-1:0] past_read_addr_q;
-  logic [       AddrW-1:0] past_run_addr_q;
-  logic [       AddrW-1:0] past_write_addr_q;
-  logic                    past_filled_q;
-  logic                    past_read_valid_q;
-  logic [      EntryW-1:0] past_read_data_q;
-  run_entries_t            past_runs_q;
-  logic [PLM_RX_LANES-1:0] past_lock_lanes_q;
+  logic                            past_valid_q;
+  logic                            past_step_q;
+  logic         [       AddrW-1:0] past_read_addr_q;
+  logic         [       AddrW-1:0] past_run_addr_q;
+  logic         [       AddrW-1:0] past_write_addr_q;
+  logic                            past_filled_q;
+  logic                            past_read_valid_q;
+  logic         [      EntryW-1:0] past_read_data_q;
+  run_entries_t                    past_runs_q;
+  logic         [PLM_RX_LANES-1:0] past_lock_lanes_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) past_valid_q <= 1'b0;
@@ -233,11 +232,9 @@ module plm_rx_hunt
     past_lock_lanes_q <= lock_lanes_q;
   end
 
-  `PLM_PROVE(HoldBetweenSteps, clk_i, rst_ni, !past_valid_q || past_step_q || (
-             read_addr_q == past_read_addr_q && run_addr_q == past_run_addr_q &&
-             write_addr_q == past_write_addr_q && filled_q == past_filled_q &&
-             read_valid_q == past_read_valid_q && read_data == past_read_data_q &&
-             runs_q == past_runs_q && lock_lanes_q == past_lock_lanes_q))
+  `PLM_PROVE(
+      HoldBetweenSteps, clk_i, rst_ni,
+      !past_valid_q || past_step_q || (read_addr_q == past_read_addr_q && run_addr_q == past_run_addr_q && write_addr_q == past_write_addr_q && filled_q == past_filled_q && read_valid_q == past_read_valid_q && read_data == past_read_data_q && runs_q == past_runs_q && lock_lanes_q == past_lock_lanes_q))
 `endif
 
 endmodule

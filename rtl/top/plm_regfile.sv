@@ -514,19 +514,19 @@ module plm_regfile
 
 `ifndef SYNTHESIS
   // Change nothing but the refused flag on a refused transmit write
-  logic                 tx_refused;
-  logic                 past_valid_q;
-  logic                 past_refused_q;
-  logic                 past_block_start_q;
-  logic                 past_rx_reset_q;
-  plm_code_e            past_code_next_q;
-  logic [         15:0] past_switch_at_q;
-  logic [PLM_ROW_W-1:0] past_inject_row_q;
-  logic [PLM_ROW_W-1:0] past_inject_col_q;
-  logic                 past_tx_reset_q;
-  logic [  PassesW-1:0] past_passes_q;
-  logic [  PassesW-1:0] past_passes_active_q;
-  logic                 past_irq_pending_q;
+  logic                      tx_refused;
+  logic                      past_valid_q;
+  logic                      past_refused_q;
+  logic                      past_block_start_q;
+  logic                      past_rx_reset_q;
+  plm_code_e                 past_code_next_q;
+  logic      [         15:0] past_switch_at_q;
+  logic      [PLM_ROW_W-1:0] past_inject_row_q;
+  logic      [PLM_ROW_W-1:0] past_inject_col_q;
+  logic                      past_tx_reset_q;
+  logic      [  PassesW-1:0] past_passes_q;
+  logic      [  PassesW-1:0] past_passes_active_q;
+  logic                      past_irq_pending_q;
 
   assign tx_refused = tx_refused_here || tx_stat_i.refused;
 
@@ -549,18 +549,18 @@ module plm_regfile
     past_irq_pending_q   <= |(irq_status_q & irq_enable_q);
   end
 
-  `PLM_PROVE(RefusedChangesNothing, clk_i, rst_ni, !past_valid_q || !past_refused_q || (
-             code_next_q == past_code_next_q && switch_at_q == past_switch_at_q &&
-             inject_row_q == past_inject_row_q && inject_col_q == past_inject_col_q &&
-             tx_reset_q == past_tx_reset_q && passes_q == past_passes_q))
-  `PLM_PROVE(RefusedSetsFlag, clk_i, rst_ni, !past_valid_q || !past_refused_q ||
-             irq_status_q[PLM_IRQ_TX_REFUSED])
+  `PLM_PROVE(
+      RefusedChangesNothing, clk_i, rst_ni,
+      !past_valid_q || !past_refused_q || (code_next_q == past_code_next_q && switch_at_q == past_switch_at_q && inject_row_q == past_inject_row_q && inject_col_q == past_inject_col_q && tx_reset_q == past_tx_reset_q && passes_q == past_passes_q))
+  `PLM_PROVE(RefusedSetsFlag, clk_i, rst_ni,
+             !past_valid_q || !past_refused_q || irq_status_q[PLM_IRQ_TX_REFUSED])
   `PLM_PROVE(RefusedWithoutError, clk_i, rst_ni, !tx_refused || !apb_pslverr_o)
   `PLM_PROVE(IrqOneEdgeBehind, clk_i, rst_ni, !past_valid_q || irq_o == past_irq_pending_q)
 
   // Commit the pass count only at a receive block boundary
-  `PLM_PROVE(PassesAtBlockStart, clk_i, rst_ni, !past_valid_q || past_block_start_q ||
-             past_rx_reset_q || passes_active_q == past_passes_active_q)
+  `PLM_PROVE(
+      PassesAtBlockStart, clk_i, rst_ni,
+      !past_valid_q || past_block_start_q || past_rx_reset_q || passes_active_q == past_passes_active_q)
 `endif
 
   // Check counters

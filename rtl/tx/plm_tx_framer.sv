@@ -313,15 +313,12 @@ module plm_tx_framer
   assign stat_o.refused = switch_refuse || inject_refuse;
 
   logic unused_bits;
-  assign unused_bits = ^{
-      req_i.code_next_wr, req_i.wdata, frames_left
-  };
+  assign unused_bits = ^{req_i.code_next_wr, req_i.wdata, frames_left};
 
   // Check the invariants
   `PLM_ASSERT(OneRequest, clk_i, rst_ni, $onehot0({req_i.code_next_wr, req_i.switch_at_wr,
                                                    req_i.inject_wr}))
-  `PLM_ASSERT(PendingAhead, clk_i, rst_ni,
-              pending_q |-> frames_left <= FrameCountW'(SWITCH_MAX))
+  `PLM_ASSERT(PendingAhead, clk_i, rst_ni, pending_q |-> frames_left <= FrameCountW'(SWITCH_MAX))
   `PLM_ASSERT(CountdownInRange, clk_i, rst_ni, (commit && announce) |-> frames_left != '0)
   `PLM_ASSERT(SlotsInFrame, clk_i, rst_ni, slot_start_q |-> slots_on_q)
   `PLM_ASSERT(DataCountBounded, clk_i, rst_ni, data_count_q <= PLM_SLOT_CNT_W'(PLM_SLOTS_T3))
@@ -334,11 +331,12 @@ module plm_tx_framer
 `ifndef SYNTHESIS
   // Keep the frame counts in step
   `PLM_PROVE(PhaseInFrame, clk_i, rst_ni, phase_q <= LastPhase)
-  `PLM_PROVE(FirstCycleCommits, clk_i, rst_ni, started_q || (commit && frame_count_q == '0 &&
-             next_frame_q == '0 && frame_after_next_q == FrameCountW'(1)))
-  `PLM_PROVE(CountsInStep, clk_i, rst_ni, !started_q || (
-             next_frame_q == frame_count_q + FrameCountW'(1) &&
-             frame_after_next_q == frame_count_q + FrameCountW'(2)))
+  `PLM_PROVE(
+      FirstCycleCommits, clk_i, rst_ni,
+      started_q || (commit && frame_count_q == '0 && next_frame_q == '0 && frame_after_next_q == FrameCountW'(1)))
+  `PLM_PROVE(
+      CountsInStep, clk_i, rst_ni,
+      !started_q || (next_frame_q == frame_count_q + FrameCountW'(1) && frame_after_next_q == frame_count_q + FrameCountW'(2)))
 
   // Follow a switch by counting commits down to the switch frame
   // The reference takes the distance once, at the write, and never compares frame counts
@@ -382,29 +380,29 @@ module plm_tx_framer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) ref_code_q <= PLM_CODE_T3;
-    else if (commit) ref_code_q <= !started_q ? code_init_i :
-        (ref_switch ? ref_new_code_q : ref_code_q);
+    else if (commit)
+      ref_code_q <= !started_q ? code_init_i : (ref_switch ? ref_new_code_q : ref_code_q);
   end
 
-  `PLM_PROVE(ReferenceLeftInRange, clk_i, rst_ni, !ref_pending_q || (started_q &&
-             ref_left_q == ref_target_q - frame_count_q - FrameCountW'(1) &&
-             ref_left_q <= FrameCountW'(SWITCH_MAX)))
+  `PLM_PROVE(
+      ReferenceLeftInRange, clk_i, rst_ni,
+      !ref_pending_q || (started_q && ref_left_q == ref_target_q - frame_count_q - FrameCountW'(1) && ref_left_q <= FrameCountW'(SWITCH_MAX)))
   `PLM_PROVE(SwitchAcceptRule, clk_i, rst_ni, switch_accept == ref_accept)
   `PLM_PROVE(PendingAsReference, clk_i, rst_ni, pending_q == ref_pending_q)
   `PLM_PROVE(PendingAfterAsReference, clk_i, rst_ni, pending_after == ref_pending_after)
-  `PLM_PROVE(SwitchHeld, clk_i, rst_ni, !ref_pending_q || (switch_at_q == ref_target_q &&
-             new_code_q == ref_new_code_q))
+  `PLM_PROVE(SwitchHeld, clk_i, rst_ni,
+             !ref_pending_q || (switch_at_q == ref_target_q && new_code_q == ref_new_code_q))
   `PLM_PROVE(SwitchFrameAsReference, clk_i, rst_ni, (commit && switch_due) == ref_switch)
   `PLM_PROVE(CodeAsReference, clk_i, rst_ni, !started_q || code_q == ref_code_q)
-  `PLM_PROVE(FramesToGoAsReference, clk_i, rst_ni, !ref_pending_q ||
-             stat_o.frames_to_go == FramesToGoW'(ref_left_q + FrameCountW'(1)))
+  `PLM_PROVE(FramesToGoAsReference, clk_i, rst_ni,
+             !ref_pending_q || stat_o.frames_to_go == FramesToGoW'(ref_left_q + FrameCountW'(1)))
 
   // Check the frame field of every commit against the reference
-  logic      ref_field_due_q;
-  plm_code_e ref_field_code_q;
-  plm_code_e ref_field_next_q;
+  logic                            ref_field_due_q;
+  plm_code_e                       ref_field_code_q;
+  plm_code_e                       ref_field_next_q;
   logic      [PLM_COUNTDOWN_W-1:0] ref_field_countdown_q;
-  logic      [FrameCountW-1:0] ref_field_count_q;
+  logic      [    FrameCountW-1:0] ref_field_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -434,13 +432,12 @@ module plm_tx_framer
     end
   end
 
-  `PLM_PROVE(FrameFieldAsReference, clk_i, rst_ni, !ref_field_due_q || (
-             frame_field_q.frame_count == 16'(ref_field_count_q) &&
-             frame_field_q.code == ref_field_code_q &&
-             frame_field_q.next_code == ref_field_next_q &&
-             frame_field_q.countdown == ref_field_countdown_q))
-  `PLM_PROVE(CountdownBeforeSwitch, clk_i, rst_ni, !(ref_field_due_q && ref_field_next_q !=
-             ref_field_code_q) || ref_field_countdown_q != '0)
+  `PLM_PROVE(
+      FrameFieldAsReference, clk_i, rst_ni,
+      !ref_field_due_q || (frame_field_q.frame_count == 16'(ref_field_count_q) && frame_field_q.code == ref_field_code_q && frame_field_q.next_code == ref_field_next_q && frame_field_q.countdown == ref_field_countdown_q))
+  `PLM_PROVE(
+      CountdownBeforeSwitch, clk_i, rst_ni,
+      !(ref_field_due_q && ref_field_next_q != ref_field_code_q) || ref_field_countdown_q != '0)
 
   // Change committed state only at a commit, and nothing after a refused request
   logic                        past_commit_q;
@@ -450,14 +447,14 @@ module plm_tx_framer
   plm_code_e                   past_code_q;
   plm_ff_t                     past_field_q;
   logic                        past_flip_q;
-  logic      [PLM_ROW_W-1:0]   past_flip_row_q;
-  logic      [PLM_ROW_W-1:0]   past_flip_col_q;
+  logic      [  PLM_ROW_W-1:0] past_flip_row_q;
+  logic      [  PLM_ROW_W-1:0] past_flip_col_q;
   logic                        past_pending_q;
   logic      [FrameCountW-1:0] past_switch_at_q;
   plm_code_e                   past_new_code_q;
   logic                        past_armed_q;
-  logic      [PLM_ROW_W-1:0]   past_inject_row_q;
-  logic      [PLM_ROW_W-1:0]   past_inject_col_q;
+  logic      [  PLM_ROW_W-1:0] past_inject_row_q;
+  logic      [  PLM_ROW_W-1:0] past_inject_col_q;
   logic                        past_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -486,18 +483,18 @@ module plm_tx_framer
     past_inject_col_q    <= inject_col_q;
   end
 
-  `PLM_PROVE(CommitOnlyAtBoundary, clk_i, rst_ni, !past_valid_q || past_commit_q || (
-             code_q == past_code_q && frame_field_q == past_field_q &&
-             frame_flip_q == past_flip_q && frame_flip_row_q == past_flip_row_q &&
-             frame_flip_col_q == past_flip_col_q))
-  `PLM_PROVE(RefusedSwitchChangesNothing, clk_i, rst_ni, !past_valid_q ||
-             !past_switch_refuse_q || (pending_q == (past_pending_q && !past_switched_q) &&
-             switch_at_q == past_switch_at_q && new_code_q == past_new_code_q))
-  `PLM_PROVE(RefusedInjectChangesNothing, clk_i, rst_ni, !past_valid_q ||
-             !past_inject_refuse_q || (inject_armed_q == (past_armed_q && !past_commit_q) &&
-             inject_row_q == past_inject_row_q && inject_col_q == past_inject_col_q))
-  `PLM_PROVE(InjectRangeRule, clk_i, rst_ni, inject_refuse == (req_i.inject_wr && (
-             32'(inject_row) >= PLM_N || 32'(inject_col) >= PLM_N)))
+  `PLM_PROVE(
+      CommitOnlyAtBoundary, clk_i, rst_ni,
+      !past_valid_q || past_commit_q || (code_q == past_code_q && frame_field_q == past_field_q && frame_flip_q == past_flip_q && frame_flip_row_q == past_flip_row_q && frame_flip_col_q == past_flip_col_q))
+  `PLM_PROVE(
+      RefusedSwitchChangesNothing, clk_i, rst_ni,
+      !past_valid_q || !past_switch_refuse_q || (pending_q == (past_pending_q && !past_switched_q) && switch_at_q == past_switch_at_q && new_code_q == past_new_code_q))
+  `PLM_PROVE(
+      RefusedInjectChangesNothing, clk_i, rst_ni,
+      !past_valid_q || !past_inject_refuse_q || (inject_armed_q == (past_armed_q && !past_commit_q) && inject_row_q == past_inject_row_q && inject_col_q == past_inject_col_q))
+  `PLM_PROVE(
+      InjectRangeRule, clk_i, rst_ni,
+      inject_refuse == (req_i.inject_wr && (32'(inject_row) >= PLM_N || 32'(inject_col) >= PLM_N)))
   `PLM_PROVE(RefusedFlagged, clk_i, rst_ni, stat_o.refused == (switch_refuse || inject_refuse))
 `endif
 
