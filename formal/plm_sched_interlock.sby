@@ -14,9 +14,9 @@ opt -fast
 async2sync
 
 [files]
-rtl/common/plm_assert.svh
-rtl/pkg/plm_pkg.sv
-rtl/pkg/plm_gf_pkg.sv
-rtl/rx/plm_rx_decode_pkg.sv
-rtl/rx/plm_sched.sv
-formal/plm_sched_props.sv
+../rtl/common/plm_assert.svh
+../rtl/pkg/plm_pkg.sv
+../rtl/pkg/plm_gf_pkg.sv
+../rtl/rx/plm_rx_decode_pkg.sv
+../rtl/rx/plm_sched.sv
+plm_sched_props.sv

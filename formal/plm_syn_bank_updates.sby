@@ -15,10 +15,10 @@ opt -fast
 async2sync
 
 [files]
-rtl/common/plm_assert.svh
-rtl/common/plm_ram_1r1w.sv
-rtl/pkg/plm_pkg.sv
-rtl/pkg/plm_gf_pkg.sv
-rtl/rx/plm_rx_decode_pkg.sv
-rtl/rx/plm_syn_bank.sv
-formal/plm_syn_bank_props.sv
+../rtl/common/plm_assert.svh
+../rtl/common/plm_ram_1r1w.sv
+../rtl/pkg/plm_pkg.sv
+../rtl/pkg/plm_gf_pkg.sv
+../rtl/rx/plm_rx_decode_pkg.sv
+../rtl/rx/plm_syn_bank.sv
+plm_syn_bank_props.sv

@@ -15,12 +15,12 @@ opt -fast
 async2sync
 
 [files]
-rtl/common/plm_assert.svh
-rtl/common/plm_ram_sp.sv
-rtl/pkg/plm_pkg.sv
-rtl/pkg/plm_gf_pkg.sv
-rtl/rx/plm_wm_pkg.sv
-rtl/rx/plm_rx_decode_pkg.sv
-rtl/rx/plm_wm_flip_queue.sv
-rtl/rx/plm_wm_bank.sv
-formal/plm_wm_flip_queue_fold_props.sv
+../rtl/common/plm_assert.svh
+../rtl/common/plm_ram_sp.sv
+../rtl/pkg/plm_pkg.sv
+../rtl/pkg/plm_gf_pkg.sv
+../rtl/rx/plm_wm_pkg.sv
+../rtl/rx/plm_rx_decode_pkg.sv
+../rtl/rx/plm_wm_flip_queue.sv
+../rtl/rx/plm_wm_bank.sv
+plm_wm_flip_queue_fold_props.sv

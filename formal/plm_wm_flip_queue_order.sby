@@ -15,10 +15,10 @@ opt -fast
 async2sync
 
 [files]
-rtl/common/plm_assert.svh
-rtl/pkg/plm_pkg.sv
-rtl/pkg/plm_gf_pkg.sv
-rtl/rx/plm_wm_pkg.sv
-rtl/rx/plm_rx_decode_pkg.sv
-rtl/rx/plm_wm_flip_queue.sv
-formal/plm_wm_flip_queue_props.sv
+../rtl/common/plm_assert.svh
+../rtl/pkg/plm_pkg.sv
+../rtl/pkg/plm_gf_pkg.sv
+../rtl/rx/plm_wm_pkg.sv
+../rtl/rx/plm_rx_decode_pkg.sv
+../rtl/rx/plm_wm_flip_queue.sv
+plm_wm_flip_queue_props.sv
