@@ -8,7 +8,7 @@ BUILD     := build
 # Units not yet instantiated in the top, linted on their own
 LINT_UNITS :=
 
-.PHONY: all setup lint elab test test-long ci model synth clean
+.PHONY: all setup lint elab test test-long ci coverage model synth clean
 
 all: ci
 
@@ -69,13 +69,17 @@ elab:
 	$(PYTHON) syn/check_undriven.py --boxes $(ELAB)/boxes.il
 
 test:
-	$(PYTHON) dv/run_tests.py --no-checks
+	$(PYTHON) dv/run_tests.py --no-checks --coverage
 
 test-long:
 	$(PYTHON) dv/run_tests.py --lists dv/lists/long
 
 ci:
-	$(PYTHON) dv/run_tests.py
+	$(PYTHON) dv/run_tests.py --coverage
+
+# Line, branch and cover point figures of the last test run, which must have run with coverage
+coverage:
+	$(PYTHON) dv/coverage/check.py
 
 # Synthesize the units on ASAP7, UNIT=<name> for one
 synth:

@@ -30,6 +30,13 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
     "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0",
 ]
+# Count lines, branches and the cover points of the plan in the test builds, when asked for
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+# Merged coverage data of the last test run and the record of the sources it came from
+COVERAGE = BUILD / "_coverage"
+# Sources whose change makes the merged data stale
+COVERAGE_SOURCES = ("rtl/**/*.sv", "rtl/**/*.svh", "rtl/**/*.f", "dv/**/*.sv", "dv/**/*.svh", "dv/**/*.f",
+                    "dv/lists/*.list")
 # Compile each generated file on its own, so that the compiler cache reuses every file a
 # planted fault leaves unchanged
 OUTPUT_GROUPS = 0
@@ -39,8 +46,8 @@ OUTPUT_GROUPS = 0
 GROUPED_BUILDS = {"dv/tb/tb.f": 8}
 
 # Estimated seconds of one CPU for work that has no recorded time yet
-DEFAULT_COST = {"build": 300, "sv": 60, "svpy": 90, "py": 30, "cmd": 300}
-CMD_COST = {"mutants": 1800, "elab": 300, "lint": 120}
+DEFAULT_COST = {"build": 300, "sv": 60, "svpy": 90, "py": 30, "cmd": 300, "merge": 30}
+CMD_COST = {"mutants": 1800, "elab": 300, "lint": 120, "coverage": 30}
 # Entries that --no-checks leaves out
 STATIC_CHECKS = ("lint", "elab")
 
@@ -174,6 +181,8 @@ class Task:
         self.ok = None
         self.detail = ""
         self.status = ""
+        self.source = ""
+        self.coverage = False
 
 
 def build_key(filelist, top):
@@ -193,9 +202,9 @@ def source_files(obj):
     return names
 
 
-def fingerprint(names):
+def fingerprint(names, flags):
     # Hash the options and the contents of the named files as found in this repository
-    digest = hashlib.sha256(" ".join(VERILATOR_FLAGS).encode())
+    digest = hashlib.sha256(" ".join(flags).encode())
     for name in names:
         path = pathlib.Path(name) if pathlib.Path(name).is_absolute() else ROOT / name
         digest.update(name.encode() + b"\0")
@@ -217,7 +226,7 @@ def reuse_build(key, out):
     except (OSError, ValueError):
         return False
     sim = origin / "obj" / "sim"
-    if not record.get("digest") or fingerprint(record["files"]) != record["digest"] or not sim.exists():
+    if not record.get("digest") or fingerprint(record["files"], VERILATOR_FLAGS) != record["digest"] or not sim.exists():
         return False
     (out / "obj").mkdir(parents=True, exist_ok=True)
     link = out / "obj" / "sim"
@@ -228,15 +237,21 @@ def reuse_build(key, out):
     return True
 
 
-def build_sv(filelist, top, timeout, jobs):
+def build_folder(filelist, top, coverage):
+    # Keep the coverage builds apart, so that the plain builds stay the ones another tree may take
+    return BUILD / ("_build_coverage" if coverage else "_build") / build_key(filelist, top)
+
+
+def build_sv(filelist, top, timeout, jobs, coverage):
     # Build one file list and top, shared by every test that uses it
     key = build_key(filelist, top)
-    out = BUILD / "_build" / key
+    out = build_folder(filelist, top, coverage)
     out.mkdir(parents=True, exist_ok=True)
-    if reuse_build(key, out):
+    if not coverage and reuse_build(key, out):
         return True, "reused"
+    flags = VERILATOR_FLAGS + COVERAGE_FLAGS if coverage else VERILATOR_FLAGS
     groups = GROUPED_BUILDS.get(filelist, OUTPUT_GROUPS)
-    build_cmd = ["verilator", *VERILATOR_FLAGS, "--output-groups", str(groups), "-j", str(jobs),
+    build_cmd = ["verilator", *flags, "--output-groups", str(groups), "-j", str(jobs),
                  "-f", str(ROOT / filelist), "--top-module", top,
                  "-Mdir", str(out / "obj"), "-o", "sim", "+incdir+" + str(ROOT / "rtl" / "common")]
     code = run(build_cmd, out / "build.log", timeout)
@@ -245,30 +260,36 @@ def build_sv(filelist, top, timeout, jobs):
 
     # Record the sources, so that another tree can take this build
     names = source_files(out / "obj")
-    record = {"files": names, "digest": fingerprint(names) if names else ""}
+    record = {"files": names, "digest": fingerprint(names, flags) if names else ""}
     (out / "sources.json").write_text(json.dumps(record, indent=1) + "\n")
     return True, ""
 
 
-def run_sv(name, args, timeout):
+def run_sv(name, args, timeout, coverage):
     filelist, top = args[0], args[1]
     plusargs = args[2:]
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
-    build_dir = BUILD / "_build" / build_key(filelist, top)
+    build_dir = build_folder(filelist, top, coverage)
     # Start from random initial state, seeded by the test name so reruns match
     init_seed = zlib.crc32(name.encode()) % 100000 + 1
     sim_cmd = [str(build_dir / "obj" / "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{init_seed}", *plusargs]
+
+    # Drop the data of an earlier run, so that the merge never takes it for this one
+    data = out / "coverage.dat"
+    data.unlink(missing_ok=True)
+    if coverage:
+        sim_cmd.append("+verilator+coverage+file+" + data.name)
     code = run(sim_cmd, out / "sim.log", timeout, cwd=out)
     text = (out / "sim.log").read_text(errors="replace")
     passed = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
     return passed, "" if passed else "see " + str((out / "sim.log").relative_to(ROOT))
 
 
-def run_svpy(name, args, timeout):
+def run_svpy(name, args, timeout, coverage):
     # Simulate, then let a Python checker judge the trace the simulation wrote
     filelist, top, checker = args[0], args[1], args[2]
-    ok, detail = run_sv(name, [filelist, top, *args[3:]], timeout)
+    ok, detail = run_sv(name, [filelist, top, *args[3:]], timeout, coverage)
     if not ok:
         return ok, detail
     out = BUILD / name
@@ -295,6 +316,34 @@ def run_py(name, args, timeout):
     text = (out / "run.log").read_text(errors="replace")
     passed = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
     return passed, "" if passed else "see " + str((out / "run.log").relative_to(ROOT))
+
+
+def source_hashes():
+    # Hash every source that the coverage data depends on
+    hashes = {}
+    for pattern in COVERAGE_SOURCES:
+        for path in sorted(ROOT.glob(pattern)):
+            if path.is_file():
+                hashes[str(path.relative_to(ROOT))] = hashlib.sha256(path.read_bytes()).hexdigest()
+    return hashes
+
+
+def merge_coverage(sim_tests, timeout):
+    # Merge the coverage data of every simulation of this run into one file, with its record
+    COVERAGE.mkdir(parents=True, exist_ok=True)
+    found = [name for name in sim_tests if (BUILD / name / "coverage.dat").exists()]
+    missing = [name for name in sim_tests if name not in found]
+    say(f"  merging coverage data of {len(found)} of {len(sim_tests)} simulations")
+    if not found:
+        return False, "no simulation wrote coverage data"
+    merged = COVERAGE / "merged.dat"
+    command = ["verilator_coverage", "--write", str(merged), *[str(BUILD / name / "coverage.dat") for name in found]]
+    code = run(command, COVERAGE / "merge.log", timeout)
+    if code != 0 or not merged.exists():
+        return False, "see " + str((COVERAGE / "merge.log").relative_to(ROOT))
+    record = {"tests": found, "missing": missing, "sources": source_hashes()}
+    (COVERAGE / "record.json").write_text(json.dumps(record, indent=1, sort_keys=True) + "\n")
+    return True, "" if not missing else f"no data from {', '.join(missing)}"
 
 
 def write_results(verdicts):
@@ -324,7 +373,20 @@ def mutant_tests():
     return {test for row in rows for test in row["tests"]}
 
 
-def plan(tests, times, jobs):
+def add_build(tasks, order, times, args, coverage):
+    # Add the build of a file list and top once, with or without coverage
+    key = ("build-coverage:" if coverage else "build:") + build_key(args[0], args[1])
+    if key not in tasks:
+        label = f"{args[1]} from {args[0]}" + (" with coverage" if coverage else "")
+        builder = Task(key, "build", label, times.get(key, DEFAULT_COST["build"]))
+        builder.args = args[:2]
+        builder.coverage = coverage
+        tasks[key] = builder
+        order.append(builder)
+    return tasks[key]
+
+
+def plan(tests, times, jobs, coverage):
     # Turn the list lines into tasks with their builds and stimulus generators
     tasks = {}
     order = []
@@ -341,13 +403,7 @@ def plan(tests, times, jobs):
         tasks[key] = task
         order.append(task)
         if kind in ("sv", "svpy") and len(args) >= 2:
-            build = "build:" + build_key(args[0], args[1])
-            if build not in tasks:
-                builder = Task(build, "build", f"{args[1]} from {args[0]}", times.get(build, DEFAULT_COST["build"]))
-                builder.args = args[:2]
-                tasks[build] = builder
-                order.append(builder)
-            task.needs.append(tasks[build])
+            task.needs.append(add_build(tasks, order, times, args, coverage))
         # A later test of the same list that reads a generator's output waits for it
         for path, generator in generators.get(source, []):
             if uses_path(args, path):
@@ -359,14 +415,32 @@ def plan(tests, times, jobs):
     # files of the unchanged modules in the compiler cache
     # They also wait for the tests that judge the mutants, whose verdicts and stimulus then
     # stand in for the mutant baseline.
-    builds = [task for task in order if task.kind == "build"]
     judging = mutant_tests()
+    mutants = any(task.kind == "cmd" and task.label == "mutants" for task in order)
+    # The mutant copies build without coverage, so build their testbenches once without it too,
+    # which fills the compiler cache as a run without coverage would
+    if coverage and mutants:
+        for task in list(order):
+            if task.kind in ("sv", "svpy") and task.label in judging and len(task.args) >= 2:
+                add_build(tasks, order, times, task.args, False)
+
+    # Merge the coverage data after the last simulation, and check it after the merge
+    sims = [task for task in order if task.kind in ("sv", "svpy")]
+    if coverage and sims:
+        merge = Task("merge:coverage", "merge", "coverage_merge", times.get("merge:coverage", DEFAULT_COST["merge"]))
+        merge.after = sims
+        merge.source = "coverage"
+        tasks[merge.key] = merge
+        order.append(merge)
+    builds = [task for task in order if task.kind == "build"]
     for task in order:
         if task.kind == "cmd" and task.label not in STATIC_CHECKS:
             task.after = builds
             if task.label == "mutants":
                 task.after = builds + [other for other in order
                                        if other.kind != "build" and other.label in judging]
+            if task.label == "coverage":
+                task.after = sims + [other for other in order if other.kind == "merge"]
     for task in order:
         for need in task.needs + task.after:
             need.users.append(task)
@@ -396,6 +470,8 @@ def main():
     parser.add_argument("--lists", default="dv/lists", help="folder of list files, relative to the repository")
     parser.add_argument("--no-checks", action="store_true", help="leave out lint and elab")
     parser.add_argument("--prebuilt", help="folder of testbench builds to take where the sources match")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build the simulations with line, branch and user coverage and merge their data")
     options = parser.parse_args()
     global PREBUILT
     PREBUILT = pathlib.Path(options.prebuilt).resolve() if options.prebuilt else None
@@ -411,7 +487,12 @@ def main():
         return 1
     BUILD.mkdir(parents=True, exist_ok=True)
     times = load_times()
-    tasks = plan(tests, times, jobs)
+    tasks = plan(tests, times, jobs, options.coverage)
+
+    # Drop the merged data of an earlier run, which no longer belongs to the last test run
+    if any(kind in ("sv", "svpy") for kind, *_ in tests):
+        for name in ("merged.dat", "record.json"):
+            (COVERAGE / name).unlink(missing_ok=True)
     verdicts = {}
     write_results(verdicts)
     say(f"running {len(tests)} tests with {jobs} jobs")
@@ -438,7 +519,7 @@ def main():
         failed_need = next((need for need in task.needs if not need.ok), None)
         if task.kind == "build":
             say(f"building {task.label}")
-            ok, detail = build_sv(task.args[0], task.args[1], options.long_timeout, cores)
+            ok, detail = build_sv(task.args[0], task.args[1], options.long_timeout, cores, task.coverage)
         elif failed_need is not None:
             say(f"running {task.label} ({task.source})")
             if failed_need.kind == "build":
@@ -447,11 +528,15 @@ def main():
                 ok, detail = False, f"setup test {failed_need.label} failed"
         else:
             say(f"running {task.label} ({task.source})")
-            runners = {"sv": run_sv, "svpy": run_svpy, "py": run_py}
             if task.kind == "cmd":
                 ok, detail = run_cmd(task.label, task.args, options.long_timeout, cores)
-            elif task.kind in runners:
-                ok, detail = runners[task.kind](task.label, task.args, options.timeout)
+            elif task.kind == "merge":
+                ok, detail = merge_coverage([sim.label for sim in task.after], options.timeout)
+            elif task.kind in ("sv", "svpy"):
+                runner = run_sv if task.kind == "sv" else run_svpy
+                ok, detail = runner(task.label, task.args, options.timeout, options.coverage)
+            elif task.kind == "py":
+                ok, detail = run_py(task.label, task.args, options.timeout)
             else:
                 ok, detail = False, f"unknown test kind {task.kind}"
         seconds = time.time() - start
