@@ -31,12 +31,12 @@ VERILATOR_FLAGS = [
     "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0",
 ]
 # Count lines, branches and the cover points of the plan in the test builds, when asked for
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", str(ROOT / "dv" / "coverage" / "coverage.vlt")]
 # Merged coverage data of the last test run and the record of the sources it came from
 COVERAGE = BUILD / "_coverage"
 # Sources whose change makes the merged data stale
 COVERAGE_SOURCES = ("rtl/**/*.sv", "rtl/**/*.svh", "rtl/**/*.f", "dv/**/*.sv", "dv/**/*.svh", "dv/**/*.f",
-                    "dv/lists/*.list")
+                    "dv/**/*.vlt", "dv/lists/*.list")
 # Compile each generated file on its own, so that the compiler cache reuses every file a
 # planted fault leaves unchanged
 OUTPUT_GROUPS = 0

@@ -142,7 +142,7 @@ def check_data():
         current[name] = hashlib.sha256(path.read_bytes()).hexdigest() if path.exists() else "gone"
     changed = sorted(name for name, digest in record["sources"].items() if current[name] != digest)
     for pattern in ("rtl/**/*.sv", "rtl/**/*.svh", "rtl/**/*.f", "dv/**/*.sv", "dv/**/*.svh", "dv/**/*.f",
-                    "dv/lists/*.list"):
+                    "dv/**/*.vlt", "dv/lists/*.list"):
         for path in ROOT.glob(pattern):
             name = str(path.relative_to(ROOT))
             if name not in record["sources"]:
