@@ -311,12 +311,15 @@ def main():
     for rule in exclusions:
         if rule.kind in ("file", "code") and rule.target not in files:
             failures.append(f"{rule.line}: {rule.target} is not in {FILELIST.relative_to(ROOT)}")
-    results = code_coverage(points, [name for name in files if name not in whole], exclusions)
+    results = code_coverage(points, files, exclusions)
     print(f"\n{'RTL file':44} {'lines':>16} {'branches':>16} {'excl':>5}  verdict")
     for name in files:
         if name in whole:
-            whole[name].points = 1
-            print(f"{name:44} {'excluded':>16} {'':>16} {'':>5}  {whole[name].reason}")
+            rule = whole[name]
+            rule.points = 1
+            print(f"{name:44} {'excluded':>16} {'':>16} {'':>5}  {rule.reason}")
+            if rule.category == "nocode" and (results[name]["lines"] or results[name]["branches"]):
+                failures.append(f"{rule.line}: {name} is excluded as nocode but has line or branch points")
             continue
         result = results[name]
         lines_hit = sum(result["lines"].values())
