@@ -21,7 +21,7 @@ KNOWN = LISTS / "known_failures.txt"
 THRESHOLD = 90.0
 
 # Exclusion classes, and whether an excluded point may still be hit
-CLASSES = {"unreachable": False, "default": False, "assertion": True, "generated": True, "nocode": True}
+CLASSES = {"unreachable": False, "default": False, "elaboration": False, "assertion": True, "generated": True, "nocode": True}
 # Statement blocks count as lines, every other line-coverage point is an arm of a decision
 BLOCK = "block"
 
@@ -64,14 +64,14 @@ def read_exclusions():
         kind, _, rest = text.partition(" ")
         fields = [field.strip() for field in rest.split(" | ")]
         where = f"{EXCLUSIONS.relative_to(ROOT)}:{number}"
-        if kind == "code" and len(fields) == 4:
+        if kind in ("code", "function") and len(fields) == 4:
             target, pattern, category, reason = fields
         elif kind in ("file", "cover") and len(fields) == 3:
             target, category, reason = fields
             pattern = ""
         else:
             raise CheckError(f"{where}: cannot parse '{text}'")
-        if category not in CLASSES or not reason or not target or (kind == "code" and not pattern):
+        if category not in CLASSES or not reason or not target or (kind in ("code", "function") and not pattern):
             raise CheckError(f"{where}: needs a target, a class of {', '.join(CLASSES)} and a reason")
         entries.append(Exclusion(kind, target, pattern, category, reason, where))
     return entries
@@ -174,10 +174,33 @@ def check_data():
     return merged, problems
 
 
+def function_span(text, name):
+    # Find the lines from a function's header to its endfunction, numbered from 1
+    header = re.compile(r"\bfunction\b.*\b" + re.escape(name) + r"\s*\(")
+    for index, line in enumerate(text):
+        if header.search(line):
+            for end in range(index, len(text)):
+                if re.match(r"^\s*endfunction\b", text[end]):
+                    return set(range(index + 1, end + 2))
+    return set()
+
+
 def code_coverage(points, files, exclusions):
     # Count lines and branches of every RTL file, merged over tests and instances
     sources = {name: (ROOT / name).read_text().splitlines() for name in files}
     code_rules = [rule for rule in exclusions if rule.kind == "code"]
+    # Turn each function exclusion into the line numbers it spans
+    spans = {}
+    for rule in exclusions:
+        if rule.kind == "function" and rule.target in sources:
+            spans[id(rule)] = function_span(sources[rule.target], rule.pattern)
+    function_rules = [rule for rule in exclusions if rule.kind == "function"]
+
+    def excluded(name, number, line_text):
+        for rule in function_rules:
+            if rule.target == name and number in spans.get(id(rule), ()):
+                return rule
+        return next((rule for rule in code_rules if rule.target == name and rule.pattern in line_text), None)
     merged = {}
     for point in points:
         if point.get("t") not in ("line", "branch"):
@@ -197,7 +220,7 @@ def code_coverage(points, files, exclusions):
         text = sources[name]
         number = int(point.get("l", "0"))
         line_text = text[number - 1].strip() if 0 < number <= len(text) else ""
-        rule = next((rule for rule in code_rules if rule.target == name and rule.pattern in line_text), None)
+        rule = excluded(name, number, line_text)
         if rule is not None:
             rule.points += 1
             rule.hits += point["count"] > 0
@@ -206,7 +229,7 @@ def code_coverage(points, files, exclusions):
         hit = point["count"] > 0
         for covered in span(point.get("S")):
             covered_text = text[covered - 1].strip() if 0 < covered <= len(text) else ""
-            if any(rule.target == name and rule.pattern in covered_text for rule in code_rules):
+            if excluded(name, covered, covered_text) is not None:
                 continue
             results[name]["lines"][covered] = results[name]["lines"].get(covered, False) or hit
         if point.get("t") == "branch" or point.get("o") != BLOCK:
@@ -309,7 +332,7 @@ def main():
     files = rtl_files()
     whole = {rule.target: rule for rule in exclusions if rule.kind == "file"}
     for rule in exclusions:
-        if rule.kind in ("file", "code") and rule.target not in files:
+        if rule.kind in ("file", "code", "function") and rule.target not in files:
             failures.append(f"{rule.line}: {rule.target} is not in {FILELIST.relative_to(ROOT)}")
     results = code_coverage(points, files, exclusions)
     print(f"\n{'RTL file':44} {'lines':>16} {'branches':>16} {'excl':>5}  verdict")
