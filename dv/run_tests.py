@@ -31,7 +31,9 @@ VERILATOR_FLAGS = [
     "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0",
 ]
 # Count lines, branches and the cover points of the plan in the test builds, when asked for
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", str(ROOT / "dv" / "coverage" / "coverage.vlt")]
+# The path is relative to the repository, where Verilator runs, so that a mutant copy builds with
+# the same options and finds the same compiled files in the compiler cache.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/coverage.vlt"]
 # Merged coverage data of the last test run and the record of the sources it came from
 COVERAGE = BUILD / "_coverage"
 # Sources whose change makes the merged data stale
@@ -182,7 +184,6 @@ class Task:
         self.detail = ""
         self.status = ""
         self.source = ""
-        self.coverage = False
 
 
 def build_key(filelist, top):
@@ -226,7 +227,7 @@ def reuse_build(key, out):
     except (OSError, ValueError):
         return False
     sim = origin / "obj" / "sim"
-    if not record.get("digest") or fingerprint(record["files"], VERILATOR_FLAGS) != record["digest"] or not sim.exists():
+    if not record.get("digest") or fingerprint(record["files"], build_flags()) != record["digest"] or not sim.exists():
         return False
     (out / "obj").mkdir(parents=True, exist_ok=True)
     link = out / "obj" / "sim"
@@ -237,19 +238,23 @@ def reuse_build(key, out):
     return True
 
 
-def build_folder(filelist, top, coverage):
-    # Keep the coverage builds apart, so that the plain builds stay the ones another tree may take
-    return BUILD / ("_build_coverage" if coverage else "_build") / build_key(filelist, top)
+def build_flags():
+    # Build with coverage in a coverage run and in the mutant copies it starts
+    # The copies collect nothing, but building as the main run did lets them take its
+    # testbenches and compiled files, as they did before coverage.
+    if os.environ.get("PLM_COVERAGE_BUILD") == "1":
+        return VERILATOR_FLAGS + COVERAGE_FLAGS
+    return VERILATOR_FLAGS
 
 
-def build_sv(filelist, top, timeout, jobs, coverage):
+def build_sv(filelist, top, timeout, jobs):
     # Build one file list and top, shared by every test that uses it
     key = build_key(filelist, top)
-    out = build_folder(filelist, top, coverage)
+    out = BUILD / "_build" / key
     out.mkdir(parents=True, exist_ok=True)
-    if not coverage and reuse_build(key, out):
+    if reuse_build(key, out):
         return True, "reused"
-    flags = VERILATOR_FLAGS + COVERAGE_FLAGS if coverage else VERILATOR_FLAGS
+    flags = build_flags()
     groups = GROUPED_BUILDS.get(filelist, OUTPUT_GROUPS)
     build_cmd = ["verilator", *flags, "--output-groups", str(groups), "-j", str(jobs),
                  "-f", str(ROOT / filelist), "--top-module", top,
@@ -270,7 +275,7 @@ def run_sv(name, args, timeout, coverage):
     plusargs = args[2:]
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
-    build_dir = build_folder(filelist, top, coverage)
+    build_dir = BUILD / "_build" / build_key(filelist, top)
     # Start from random initial state, seeded by the test name so reruns match
     init_seed = zlib.crc32(name.encode()) % 100000 + 1
     sim_cmd = [str(build_dir / "obj" / "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{init_seed}", *plusargs]
@@ -373,19 +378,6 @@ def mutant_tests():
     return {test for row in rows for test in row["tests"]}
 
 
-def add_build(tasks, order, times, args, coverage):
-    # Add the build of a file list and top once, with or without coverage
-    key = ("build-coverage:" if coverage else "build:") + build_key(args[0], args[1])
-    if key not in tasks:
-        label = f"{args[1]} from {args[0]}" + (" with coverage" if coverage else "")
-        builder = Task(key, "build", label, times.get(key, DEFAULT_COST["build"]))
-        builder.args = args[:2]
-        builder.coverage = coverage
-        tasks[key] = builder
-        order.append(builder)
-    return tasks[key]
-
-
 def plan(tests, times, jobs, coverage):
     # Turn the list lines into tasks with their builds and stimulus generators
     tasks = {}
@@ -403,7 +395,13 @@ def plan(tests, times, jobs, coverage):
         tasks[key] = task
         order.append(task)
         if kind in ("sv", "svpy") and len(args) >= 2:
-            task.needs.append(add_build(tasks, order, times, args, coverage))
+            build = "build:" + build_key(args[0], args[1])
+            if build not in tasks:
+                builder = Task(build, "build", f"{args[1]} from {args[0]}", times.get(build, DEFAULT_COST["build"]))
+                builder.args = args[:2]
+                tasks[build] = builder
+                order.append(builder)
+            task.needs.append(tasks[build])
         # A later test of the same list that reads a generator's output waits for it
         for path, generator in generators.get(source, []):
             if uses_path(args, path):
@@ -416,13 +414,6 @@ def plan(tests, times, jobs, coverage):
     # They also wait for the tests that judge the mutants, whose verdicts and stimulus then
     # stand in for the mutant baseline.
     judging = mutant_tests()
-    mutants = any(task.kind == "cmd" and task.label == "mutants" for task in order)
-    # The mutant copies build without coverage, so build their testbenches once without it too,
-    # which fills the compiler cache as a run without coverage would
-    if coverage and mutants:
-        for task in list(order):
-            if task.kind in ("sv", "svpy") and task.label in judging and len(task.args) >= 2:
-                add_build(tasks, order, times, task.args, False)
 
     # Merge the coverage data after the last simulation, and check it after the merge
     sims = [task for task in order if task.kind in ("sv", "svpy")]
@@ -475,6 +466,9 @@ def main():
     options = parser.parse_args()
     global PREBUILT
     PREBUILT = pathlib.Path(options.prebuilt).resolve() if options.prebuilt else None
+    if options.coverage:
+        os.environ["PLM_COVERAGE_BUILD"] = "1"
+        ENV["PLM_COVERAGE_BUILD"] = "1"
     jobs = max(1, options.jobs)
 
     tests = read_lists(options.names, options.lists)
@@ -519,7 +513,7 @@ def main():
         failed_need = next((need for need in task.needs if not need.ok), None)
         if task.kind == "build":
             say(f"building {task.label}")
-            ok, detail = build_sv(task.args[0], task.args[1], options.long_timeout, cores, task.coverage)
+            ok, detail = build_sv(task.args[0], task.args[1], options.long_timeout, cores)
         elif failed_need is not None:
             say(f"running {task.label} ({task.source})")
             if failed_need.kind == "build":
