@@ -295,7 +295,8 @@ def cover_points(points, names, exclusions):
             if label in names:
                 entry = found.setdefault(label, {"units": set(), "bins": {}})
                 entry["units"].add(unit)
-                bin_key = (point.get("f"), point.get("l"), point.get("n"), point.get("h"))
+                # Merge a point over testbenches and instances, keeping covergroup bins apart
+                bin_key = (point.get("f"), point.get("l"), point.get("n"), point.get("bin", ""))
                 entry["bins"][bin_key] = entry["bins"].get(bin_key, 0) + point["count"]
     rules = {rule.target: rule for rule in exclusions if rule.kind == "cover"}
     rows = []
