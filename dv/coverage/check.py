@@ -73,7 +73,13 @@ def read_exclusions():
             raise CheckError(f"{where}: cannot parse '{text}'")
         if category not in CLASSES or not reason or not target or (kind in ("code", "function") and not pattern):
             raise CheckError(f"{where}: needs a target, a class of {', '.join(CLASSES)} and a reason")
-        entries.append(Exclusion(kind, target, pattern, category, reason, where))
+        rule = Exclusion(kind, target, pattern, category, reason, where)
+        # Let a code exclusion name one arm of its line, such as @else or @cond_then
+        rule.arm = ""
+        arm = re.match(r"^(.*\S)\s+@(\w+)$", pattern) if kind == "code" else None
+        if arm:
+            rule.pattern, rule.arm = arm.group(1), arm.group(2)
+        entries.append(rule)
     return entries
 
 
@@ -196,11 +202,15 @@ def code_coverage(points, files, exclusions):
             spans[id(rule)] = function_span(sources[rule.target], rule.pattern)
     function_rules = [rule for rule in exclusions if rule.kind == "function"]
 
-    def excluded(name, number, line_text):
+    def excluded(name, number, line_text, arm=None):
+        # Match a point by its line and arm, or a bare line by the rules without an arm
         for rule in function_rules:
             if rule.target == name and number in spans.get(id(rule), ()):
                 return rule
-        return next((rule for rule in code_rules if rule.target == name and rule.pattern in line_text), None)
+        for rule in code_rules:
+            if rule.target == name and rule.pattern in line_text and (not rule.arm or rule.arm == arm):
+                return rule
+        return None
     merged = {}
     for point in points:
         if point.get("t") not in ("line", "branch"):
@@ -220,7 +230,7 @@ def code_coverage(points, files, exclusions):
         text = sources[name]
         number = int(point.get("l", "0"))
         line_text = text[number - 1].strip() if 0 < number <= len(text) else ""
-        rule = excluded(name, number, line_text)
+        rule = excluded(name, number, line_text, point.get("o"))
         if rule is not None:
             rule.points += 1
             rule.hits += point["count"] > 0

@@ -58,10 +58,11 @@ command below.
 
 | Command | What it does |
 |---|---|
-| `make ci` | The test command: lint, elab and every test, ending with `N passed, N failed` |
+| `make ci` | The test command: lint, elab, every test with coverage, the coverage check and the mutant runs, ending with `N passed, N failed` |
 | `make lint` | Verilator `-Wall` and slang on the shipped build, waivers with reasons in `rtl/lint/verilator.vlt` |
 | `make elab` | Yosys reads the design flat with the component decoders as black boxes, checks each decoder width on its own, and rejects latches, combinational loops, used nets without a driver and multiply driven nets. `syn/check_undriven.py` finds variables that no process drives |
-| `make test` | Unit and top-level tests, the mutant runs included |
+| `make test` | Unit and top-level tests with coverage, the coverage check and the mutant runs included |
+| `make coverage` | Lines, branches and test-plan cover points of every RTL file, from the merged data of the last test run (see Coverage below) |
 | `make test-long` | 420-block residual-error runs in both codes with the stored-syndrome check, outside CI |
 | `make synth` | OpenROAD flow synthesis and timing of each unit at full size, then of the receive core and the block assembled from their parts, outside CI (`UNIT=<name>` for one) |
 | `make -C syn netlist UNIT=<name>` | Icarus simulation of a unit's synthesis netlist against the reference model (`plm_bch_dec`, `plm_tx_framer`), outside CI |
@@ -74,6 +75,45 @@ that the process may run on. The mutant run starts after the tests that judge
 the mutants, takes their verdicts and stimulus as its baseline, and waits until half of the cores are free so that it runs its mutants side by side. Simulations start from random register values,
 with a seed taken from the test's name. A failing test listed with its reason
 in `dv/lists/known_failures.txt` is reported but does not fail the run.
+
+## Coverage
+
+With `--coverage`, which `make ci` and `make test` pass, the runner builds every
+simulation with Verilator's `--coverage-line` and `--coverage-user`. Lines and
+branches are counted in the RTL only (`dv/coverage/coverage.vlt`), while cover
+properties and covergroups are collected wherever they are placed. Each
+simulation writes `coverage.dat` into its own folder, and after the last one the
+runner merges them into `build/test/_coverage/merged.dat` (`coverage_merge`).
+The `coverage` entry of `dv/lists/00_checks.list` then runs `make coverage` on
+that file. A run of selected tests replaces the merged data with its own, so
+`make coverage` after it fails on the missing simulations. The mutant copies
+of a coverage run are built with the same options and collect nothing, so they
+take the run's testbenches and compiled files as before.
+
+`dv/coverage/check.py` prints a table of every file in `rtl/plm_fec.f` with its
+lines and branches hit, merged over all tests and all instances, and every file
+must reach 90 % of each. A line is hit when a statement block or a decision arm
+that holds it ran. A branch is one arm of an `if`, a `case` or a conditional
+operator. Code that elaboration removes (generate arms that no build selects,
+functions that nothing calls) has no points, so it is neither hit nor missed.
+The check fails when the merged data is missing, when a source under `rtl/` or
+`dv/` changed after the merge, when a simulation of the lists is not in it, or
+when a line of the data or of the exclusions cannot be parsed.
+
+Cover points are the names in the first column of the cover point tables of
+`doc/test_plan.rst`. Each is looked up in the data by its `PLM_COVER` label or
+by its covergroup or coverpoint name. A cover property must be hit at least
+once, and a covergroup or coverpoint in every one of its bins. A name that is
+not in the data fails the check like a point that was never hit.
+
+Exclusions are listed in `dv/coverage/exclusions.txt`, one a line with a class
+and a reason. A code exclusion names a file and a text that its line contains,
+so that it follows the line through edits. The check fails on an exclusion that
+matches nothing, and on one of class `unreachable` or `default` that a test has
+hit. The generated table package `rtl/rx/plm_bch_tables_pkg.sv` is excluded as a
+whole, because `bch_dec_tables` compares it with its generator.
+
+COVERAGE_TABLE
 
 ## Layout
 
@@ -110,7 +150,8 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | Steady 200 Gb/s client held off | never | never | `tx_steady_200g` |
 | Setup slack at the slow corner after synthesis, 450 MHz | no negative slack | +400.3 ps for the whole block (`plm_fec_top`, 2,810,205 cells, 242,518 flops, 152 macros, 466,897.3 um2), assembled from its parts. The receive core has +452.3 ps (2,382,739 cells), the decode loop +551.3 ps (1,202,371 cells), and the units +327.7 ps (`plm_tx_framer`) to +1,260.2 ps (`plm_syndrome_engine`). Timing is taken before placement, with no wires | `make synth`, table in `syn/README.rst` |
 | Planted faults caught | 30, at most two waived | 27 of 30 killed, m036 proved equivalent by eqy, m011 and m034 survive and are waived. The six rows of the rebuilt decode loop were drawn again on the new RTL | `make test` (`mutants`) |
-| `.ci/run` time, clean clone | about 10 minutes on 8 cores, 45 minutes on two cores | 10 minutes 44 s on 8 cores, 68 CPU-minutes, of which the top-level testbench build took 306 s wall, `elab` 263 s and the mutant run 262 s with four mutants side by side. 36 minutes 22 s on two cores (`taskset` on two of the 8 cores while synthesis runs used the others), 67 CPU-minutes, measured before the mutant run was given its cores whole, which changes nothing on two cores. Both with an empty HOME and compiler cache, 162 passed, 0 failed, 9 known failures | `bash .ci/run`, CPU totals from `dv/run_tests.py` |
+| `.ci/run` time, clean clone | about half an hour on 8 cores, within 60 minutes on two cores | Before coverage joined, 10 minutes 44 s on 8 cores, 68 CPU-minutes, of which the top-level testbench build took 306 s wall, `elab` 263 s and the mutant run 262 s with four mutants side by side. 36 minutes 22 s on two cores (`taskset` on two of the 8 cores while synthesis runs used the others), 67 CPU-minutes, measured before the mutant run was given its cores whole, which changes nothing on two cores. Both with an empty HOME and compiler cache, 162 passed, 0 failed, 9 known failures | `bash .ci/run`, CPU totals from `dv/run_tests.py` |
+| Cost of coverage in the test run | reported | A top-level simulation takes about 2.4 times its CPU time (`ctrl_reset_tx`, 20.2 s with coverage against 8.3 s without, same seed, run side by side). The coverage builds took 1,128 CPU-seconds for the top-level testbench, 676 for the receive core, 314 for the decode loop and 270 for the syndrome store, on two cores of a machine that other builds kept at a load of about 20. Top-level builds without coverage on other branches took 1,211 to 1,481 CPU-seconds in the same hour, so the build cost is within that spread. The whole `.ci/run` with coverage has not been timed | `dv/run_tests.py --coverage --jobs 2` on the test lists |
 
 ## Known issues
 
@@ -124,7 +165,10 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | The elab checks are shown at full size only for a loop | A loop planted across two deframer modules made `make elab` fail. Planted latch, undriven and multiply driven cases have not been run at full size, because those runs ran out of memory |
 | `make elab` takes about 5 minutes | In the two-core CI run it took 282 s and 321 CPU-seconds, with the two decoder widths read side by side (1,317 CPU-seconds before the decoders were split off). The top is read with the eight component decoders as black boxes, each decoder width (`TAG_W`) is read and checked on its own, and its port list takes the decoders' place in the whole-design checks. A decoder run also rejects any combinational path from an input to an output, so a loop cannot pass through a decoder, and every decoder input must be connected to a defined value. A planted open `enable_i` and a planted combinational `valid_o` each made the run fail on the decode loop |
 | The transmit frame count never reaches its wrap in a test | The count starts at 0 after every reset and a switch target is at most 1,023 frames ahead. The receive side is tested through the wrap with generated lines (`rx_wrap_switch`, `rx_wrap_switch_zero`) |
-| Coverage and formal targets are not in CI | They follow now that every feature runs at the top level |
+| Formal targets are not in CI | They follow now that every feature runs at the top level |
+| Verilator 5.052 counts no hit for a statement that returns from a function | A function whose arms return shows them missed while they run, so `decode_address` of `plm_regfile` is excluded with this reason. Functions written with assignments are counted. Package functions that the RTL calls, such as `gf_mul` in `plm_gf_pkg`, carry no line points at all, so their coverage is not measured |
+| Coverage does not see code that elaboration removes | Generate arms that no build selects and functions that run only at elaboration have no points or are excluded, so a parameter value that no build uses is not reported as missed |
+| `.ci/run` with coverage has not been timed | A top-level simulation with coverage takes about 2.4 times the CPU time it took without, and the top-level tests are most of the test time, so the two-core run may come near its 60-minute limit |
 | `.ci/run` takes slightly more than its 10-minute aim on 8 cores | It took 10 minutes 44 s on 8 cores and 36 minutes 22 s on two, within the two-core limit of 45. The longest items are the top-level testbench build (306 s) and `elab` (263 s), which run side by side. Most of the testbench C++ is per-instance code of the 32 window-memory banks and the 32 store banks. Building `plm_syn_bank` as a hierarchical Verilator block saved no time in the receive-core build and 9 % in the decode-loop build, so it is not used. `plm_wm_bank` cannot be built that way while `plm_window_mem` and the testbenches read signals inside it |
 | Mutants m011 and m034 are waived | m011 removes a check that the syndrome check stage repeats, and m034 turns off a router assertion that reads only decoder outputs. Both equivalences are argued in `dv/mutants/waivers.txt`, not proved with eqy. m036 is proved equivalent by eqy in every mutant run |
 | Corrected-bit counters at the top level are compared with the model only at snapshots in quiet stretches | Increments that land in the cycle of a snapshot or clear cannot be aimed at from the ports |
