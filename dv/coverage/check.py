@@ -327,6 +327,7 @@ def cover_points(points, names, exclusions):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--missed", action="store_true", help="list every missed line and branch")
+    parser.add_argument("--markdown", action="store_true", help="also print the per-unit table for the README")
     options = parser.parse_args()
     failures = []
     try:
@@ -346,6 +347,7 @@ def main():
         if rule.kind in ("file", "code", "function") and rule.target not in files:
             failures.append(f"{rule.line}: {rule.target} is not in {FILELIST.relative_to(ROOT)}")
     results = code_coverage(points, files, exclusions)
+    table = []
     print(f"\n{'RTL file':44} {'lines':>16} {'branches':>16} {'excl':>5}  verdict")
     for name in files:
         if name in whole:
@@ -371,6 +373,8 @@ def main():
         else:
             verdict = "pass"
         branch_text = f"{branches_hit}/{branches_total} {branch_share:5.1f}%" if branches_total else "none"
+        table.append((name, f"{lines_hit}/{lines_total} ({line_share:.1f} %)",
+                      f"{branches_hit}/{branches_total} ({branch_share:.1f} %)" if branches_total else "none"))
         print(f"{name:44} {f'{lines_hit}/{lines_total} {line_share:5.1f}%':>16} {branch_text:>16} "
               f"{result['excluded']:>5}  {verdict}")
         if options.missed or verdict == "FAIL":
@@ -389,6 +393,13 @@ def main():
         failures.append(str(error))
         names = []
     rows = cover_points(points, names, exclusions)
+    unit_points = {}
+    for name, unit, hit_bins, total_bins, rule in rows:
+        if rule is None:
+            for part in unit.split(","):
+                counted = unit_points.setdefault(part, [0, 0])
+                counted[0] += total_bins > 0 and hit_bins == total_bins
+                counted[1] += 1
     planned = set(names)
     for rule in exclusions:
         if rule.kind == "cover" and rule.target not in planned:
@@ -421,6 +432,16 @@ def main():
         hit_total = sum(hit for hit, _ in units.values())
         total = sum(count for _, count in units.values())
         print(f"{'all':28} {hit_total}/{total}, {len(rows) - total} excluded")
+
+    # Print the table for the README
+    if options.markdown:
+        print("\n| Unit | Lines | Branches | Cover points |\n|---|---|---|---|")
+        for name, lines_text, branches_text in table:
+            unit = pathlib.Path(name).stem
+            hit, total = unit_points.get(unit, (0, 0))
+            print(f"| `{unit}` | {lines_text} | {branches_text} | {f'{hit}/{total}' if total else 'none'} |")
+        for unit in sorted(set(unit_points) - {pathlib.Path(name).stem for name, _, _ in table}):
+            print(f"| `{unit}` | | | {unit_points[unit][0]}/{unit_points[unit][1]} |")
 
     # Refuse exclusions that match nothing or excuse a point that was hit
     for rule in exclusions:
