@@ -108,12 +108,55 @@ not in the data fails the check like a point that was never hit.
 
 Exclusions are listed in `dv/coverage/exclusions.txt`, one a line with a class
 and a reason. A code exclusion names a file and a text that its line contains,
-so that it follows the line through edits. The check fails on an exclusion that
-matches nothing, and on one of class `unreachable` or `default` that a test has
-hit. The generated table package `rtl/rx/plm_bch_tables_pkg.sv` is excluded as a
+so that it follows the line through edits, and may name one arm of that line. A
+function exclusion names a file and a function. The check fails on an exclusion
+that matches nothing, and on one of class `unreachable`, `default` or
+`elaboration` that a test has hit. The generated table package `rtl/rx/plm_bch_tables_pkg.sv` is excluded as a
 whole, because `bch_dec_tables` compares it with its generator.
 
-COVERAGE_TABLE
+The table below comes from `python3 dv/coverage/check.py --markdown`, which
+prints it beside the check's own table. Its data was merged from the
+simulations of a coverage run of the test lists on two cores
+(`dv/run_tests.py --coverage --jobs 2`, lint, elab and the mutants left out),
+and, where that run had not yet reached them, from the same coverage builds run
+by hand with the same test arguments and another initial-state seed. It is not yet the figure of a whole `make
+coverage` run. Files that the table leaves out are excluded as a whole. Cover
+points are not counted yet, because the test plan is not on this branch.
+
+| Unit | Lines | Branches | Cover points |
+|---|---|---|---|
+| `plm_bch_pkg` | 26/26 (100.0 %) | 2/2 (100.0 %) | not on this branch |
+| `plm_rx_decode_pkg` | 15/15 (100.0 %) | 2/2 (100.0 %) | not on this branch |
+| `plm_ram_sp` | 6/6 (100.0 %) | 4/4 (100.0 %) | not on this branch |
+| `plm_ram_1r1w` | 6/6 (100.0 %) | 4/4 (100.0 %) | not on this branch |
+| `plm_tx_fifo` | 11/11 (100.0 %) | 6/6 (100.0 %) | not on this branch |
+| `plm_tx_packer` | 82/82 (100.0 %) | 39/39 (100.0 %) | not on this branch |
+| `plm_tx_framer` | 91/91 (100.0 %) | 40/40 (100.0 %) | not on this branch |
+| `plm_stair_encoder` | 155/155 (100.0 %) | 42/42 (100.0 %) | not on this branch |
+| `plm_rx_hunt` | 42/42 (100.0 %) | 13/13 (100.0 %) | not on this branch |
+| `plm_rx_align` | 114/114 (100.0 %) | 31/31 (100.0 %) | not on this branch |
+| `plm_rx_sched` | 57/57 (100.0 %) | 21/21 (100.0 %) | not on this branch |
+| `plm_rx_framer` | 212/212 (100.0 %) | 67/67 (100.0 %) | not on this branch |
+| `plm_wm_flip_queue` | 42/42 (100.0 %) | 8/8 (100.0 %) | not on this branch |
+| `plm_wm_bank` | 132/132 (100.0 %) | 50/50 (100.0 %) | not on this branch |
+| `plm_window_mem` | 110/110 (100.0 %) | 30/30 (100.0 %) | not on this branch |
+| `plm_rx_ctrl` | 68/68 (100.0 %) | 30/30 (100.0 %) | not on this branch |
+| `plm_dfr_overhead` | 46/46 (100.0 %) | 16/16 (100.0 %) | not on this branch |
+| `plm_dfr_pack` | 48/48 (100.0 %) | 23/23 (100.0 %) | not on this branch |
+| `plm_deframer` | 224/224 (100.0 %) | 95/95 (100.0 %) | not on this branch |
+| `plm_rx_core` | 61/61 (100.0 %) | 36/36 (100.0 %) | not on this branch |
+| `plm_syndrome_engine` | 123/123 (100.0 %) | 50/50 (100.0 %) | not on this branch |
+| `plm_bch_locator` | 88/88 (100.0 %) | 19/20 (95.0 %) | not on this branch |
+| `plm_bch_roots` | 150/150 (100.0 %) | 52/52 (100.0 %) | not on this branch |
+| `plm_bch_check` | 48/48 (100.0 %) | 19/19 (100.0 %) | not on this branch |
+| `plm_bch_dec` | 10/10 (100.0 %) | 5/5 (100.0 %) | not on this branch |
+| `plm_syn_bank` | 190/192 (99.0 %) | 65/67 (97.0 %) | not on this branch |
+| `plm_syn_store` | 122/122 (100.0 %) | 42/42 (100.0 %) | not on this branch |
+| `plm_sched` | 103/103 (100.0 %) | 40/40 (100.0 %) | not on this branch |
+| `plm_corr_router` | 335/338 (99.1 %) | 73/74 (98.6 %) | not on this branch |
+| `plm_rx_decode` | 24/24 (100.0 %) | 2/2 (100.0 %) | not on this branch |
+| `plm_regfile` | 160/160 (100.0 %) | 70/70 (100.0 %) | not on this branch |
+| `plm_fec_top` | 3/3 (100.0 %) | 2/2 (100.0 %) | not on this branch |
 
 ## Layout
 
