@@ -115,13 +115,13 @@ that matches nothing, and on one of class `unreachable`, `default` or
 whole, because `bch_dec_tables` compares it with its generator.
 
 The table below comes from `python3 dv/coverage/check.py --markdown`, which
-prints it beside the check's own table. Its data was merged from the
-simulations of a coverage run of the test lists on two cores
-(`dv/run_tests.py --coverage --jobs 2`, lint, elab and the mutants left out),
-and, where that run had not yet reached them, from the same coverage builds run
-by hand with the same test arguments and another initial-state seed. It is not yet the figure of a whole `make
-coverage` run. Files that the table leaves out are excluded as a whole. Cover
-points are not counted yet, because the test plan is not on this branch.
+prints it beside the check's own table. Its data is the merge of all 127
+simulations of one coverage run of the test lists on two cores
+(`dv/run_tests.py --coverage --jobs 2`, with lint, elab and the mutants left
+out). That run still counted testbench lines, which changes no RTL figure, so
+the check calls its data stale. Files that the table leaves out are excluded as
+a whole. Cover points are not counted yet, because the test plan is not on this
+branch.
 
 | Unit | Lines | Branches | Cover points |
 |---|---|---|---|
