@@ -194,7 +194,7 @@ branch.
 | Setup slack at the slow corner after synthesis, 450 MHz | no negative slack | +400.3 ps for the whole block (`plm_fec_top`, 2,810,205 cells, 242,518 flops, 152 macros, 466,897.3 um2), assembled from its parts. The receive core has +452.3 ps (2,382,739 cells), the decode loop +551.3 ps (1,202,371 cells), and the units +327.7 ps (`plm_tx_framer`) to +1,260.2 ps (`plm_syndrome_engine`). Timing is taken before placement, with no wires | `make synth`, table in `syn/README.rst` |
 | Planted faults caught | 30, at most two waived | 27 of 30 killed, m036 proved equivalent by eqy, m011 and m034 survive and are waived. The six rows of the rebuilt decode loop were drawn again on the new RTL | `make test` (`mutants`) |
 | `.ci/run` time, clean clone | about half an hour on 8 cores, within 60 minutes on two cores | Before coverage joined, 10 minutes 44 s on 8 cores, 68 CPU-minutes, of which the top-level testbench build took 306 s wall, `elab` 263 s and the mutant run 262 s with four mutants side by side. 36 minutes 22 s on two cores (`taskset` on two of the 8 cores while synthesis runs used the others), 67 CPU-minutes, measured before the mutant run was given its cores whole, which changes nothing on two cores. Both with an empty HOME and compiler cache, 162 passed, 0 failed, 9 known failures | `bash .ci/run`, CPU totals from `dv/run_tests.py` |
-| Cost of coverage in the test run | reported | A top-level simulation takes about 2.4 times its CPU time (`ctrl_reset_tx`, 20.2 s with coverage against 8.3 s without, same seed, run side by side). The coverage builds took 1,128 CPU-seconds for the top-level testbench, 676 for the receive core, 314 for the decode loop and 270 for the syndrome store, on two cores of a machine that other builds kept at a load of about 20. Top-level builds without coverage on other branches took 1,211 to 1,481 CPU-seconds in the same hour, so the build cost is within that spread. The whole `.ci/run` with coverage has not been timed | `dv/run_tests.py --coverage --jobs 2` on the test lists |
+| Cost of coverage in the test run | reported | A top-level simulation takes about 2.4 times its CPU time (`ctrl_reset_tx`, 20.2 s with coverage against 8.3 s without, same seed, run side by side). The coverage builds took 1,128 CPU-seconds for the top-level testbench, 676 for the receive core, 314 for the decode loop and 270 for the syndrome store, on two cores of a machine that other builds kept at a load of about 20. Top-level builds without coverage on other branches took 1,211 to 1,481 CPU-seconds in the same hour, so the build cost is within that spread. The whole coverage run of the test lists took 3,140 CPU-seconds in builds and 2,445 in tests and checks, 127 simulations merged. Its wall time says nothing on that machine, and the whole `.ci/run` with coverage has not been timed | `dv/run_tests.py --coverage --jobs 2` on the test lists without lint, elab and the mutants |
 
 ## Known issues
 
