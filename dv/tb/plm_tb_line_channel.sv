@@ -80,12 +80,14 @@ module plm_tb_line_channel
   longint unsigned              slip_state = 64'h1;
   longint unsigned              lane_state = 64'h1;
 
-  // Noisy line lane, a bit of every output word in a range of words
+  // Noisy line lane, a bit of every output word in a range of words, inverted at random or held
   int unsigned                  noisy_lane = 0;
   real                          noisy_rate = 0.0;
   longint                       noisy_first = 0;
   longint                       noisy_last = -1;
   longint                       noisy_bits = 0;
+  bit                           lane_stuck = 1'b0;
+  logic                         lane_value = 1'b0;
 
   // Impairment plans
   edit_t                        edits                [$];
@@ -164,8 +166,21 @@ module plm_tb_line_channel
     noisy_rate  = rate;
     noisy_first = first_word;
     noisy_last  = last_word;
+    lane_stuck  = 1'b0;
     $display("[%0d] channel: lane %0d noisy at %0.2e from output word %0d to %0d", edge_i,
              noisy_lane, noisy_rate, noisy_first, noisy_last);
+  endfunction
+
+  // Hold one bit of the output words first_word to last_word at a value
+  function automatic void set_stuck_lane(int unsigned lane, logic value, longint first_word,
+                                         longint last_word);
+    noisy_lane  = lane % PLM_W;
+    noisy_first = first_word;
+    noisy_last  = last_word;
+    lane_stuck  = 1'b1;
+    lane_value  = value;
+    $display("[%0d] channel: lane %0d stuck at %0d from output word %0d to %0d", edge_i,
+             noisy_lane, lane_value, noisy_first, noisy_last);
   endfunction
 
   // Hold back words for one cycle without dropping them
@@ -499,11 +514,18 @@ module plm_tb_line_channel
       next_error += draw_error_gap() + 1;
     end
     next_error -= PLM_W;
-    if (output_bits / PLM_W >= noisy_first && output_bits / PLM_W <= noisy_last &&
-        real'(random32(lane_state)) < noisy_rate * 4294967296.0) begin
-      result[noisy_lane] = ~result[noisy_lane];
-      flipped_bits++;
-      noisy_bits++;
+    if (output_bits / PLM_W >= noisy_first && output_bits / PLM_W <= noisy_last) begin
+      if (lane_stuck) begin
+        if (result[noisy_lane] != lane_value) begin
+          result[noisy_lane] = lane_value;
+          flipped_bits++;
+          noisy_bits++;
+        end
+      end else if (real'(random32(lane_state)) < noisy_rate * 4294967296.0) begin
+        result[noisy_lane] = ~result[noisy_lane];
+        flipped_bits++;
+        noisy_bits++;
+      end
     end
     if (burst_start != NO_BURST) begin
       for (int i = 0; i < PLM_W; i++) begin
