@@ -815,14 +815,42 @@ task automatic test_link_forge_two();
                   link_irq(PLM_IRQ_RX_CODE_DISAGREE), 32'h0);
 endtask
 
+// Snapshot the counters and report the lane and loop figures
+task automatic link_report_lane_counters(output logic [31:0] skipped, output logic [31:0] late);
+  logic [31:0] failed;
+  logic [31:0] bad;
+  write_reg(PLM_REG_CNT_CTRL, 32'h1);
+  read_reg(PLM_REG_CNT_SKIPPED, skipped);
+  read_reg(PLM_REG_CNT_LATE_PASSES, late);
+  read_reg(PLM_REG_CNT_FAILED_CW, failed);
+  read_reg(PLM_REG_CNT_BAD_BLOCKS, bad);
+  $display("[%0d] lane changed %0d bits, %0d in all, %0d failed codewords, %0d bad blocks",
+           last_done, u_channel.noisy_bits, u_channel.flipped_bits, failed, bad);
+  $display("[%0d] loop counters: %0d groups skipped, %0d late passes", last_done, skipped, late);
+endtask
+
+// Require no skipped group and no late pass over the run
+task automatic link_check_lane_counters();
+  logic [31:0] skipped;
+  logic [31:0] late;
+  link_report_lane_counters(skipped, late);
+  check_value("RX_CNT_SKIPPED", skipped, 32'h0);
+  check_value("RX_CNT_LATE_PASSES", late, 32'h0);
+endtask
+
+// Write RX_PASSES at a random point of a frame and name the lane state
+task automatic link_passes_at(longint frame, int unsigned passes, string lane_state);
+  link_run(commit_edge(frame) + random_offset(0, FRAME_EDGES - 40), 1'b1);
+  write_reg(PLM_REG_RX_PASSES, 32'(passes));
+  $display("[%0d] RX_PASSES %0d written, lane %s", last_done, passes, lane_state);
+endtask
+
 // A stuck line lane that carries noise, at a low background rate, with RX_PASSES lowered while
 // it is noisy
 task automatic test_link_noisy_lane();
   localparam real LaneRate = 0.5;
   longint last_frame = 34;
   int unsigned lane;
-  logic [31:0] skipped;
-  logic [31:0] late;
   link_limit(last_frame, 0);
   link_shift = longint'(random_below(random_state, PLM_W));
   link_start_offset = int'(link_shift);
@@ -838,13 +866,54 @@ task automatic test_link_noisy_lane();
   write_reg(PLM_REG_RX_PASSES, 32'h5);
   $display("[%0d] RX_PASSES 5 written, lane quiet", last_done);
   link_run(frame_end_edge(last_frame), 1'b1);
+  link_check_lane_counters();
+endtask
 
-  // Report the loop counters, which the receive checker does not judge
-  write_reg(PLM_REG_CNT_CTRL, 32'h1);
-  read_reg(PLM_REG_CNT_SKIPPED, skipped);
-  read_reg(PLM_REG_CNT_LATE_PASSES, late);
-  $display("[%0d] lane flipped %0d bits, %0d in all, %0d groups skipped, %0d late passes",
-           edge_count, u_channel.noisy_bits, u_channel.flipped_bits, skipped, late);
+// One line lane held at a random value from the first line word to the end, in one code, with
+// RX_PASSES stepped down and back up while it is stuck
+task automatic test_link_stuck_lane(plm_code_e code);
+  longint last_frame = 40;
+  int unsigned lane;
+  logic value;
+  link_limit(last_frame, 0);
+  link_shift = longint'(random_below(random_state, PLM_W));
+  link_start_offset = int'(link_shift);
+  lane = random_below(random_state, PLM_W);
+  value = random_below(random_state, 2) != 0;
+  u_channel.set_stuck_lane(lane, value, 0, link_word(last_frame + 6, 0));
+  link_start(code, link_start_offset, 1.0e-3, 1'b0);
+
+  // Step the passes while the lane stays stuck
+  link_run(commit_edge(8), 1'b0);
+  if (!link_seen_lock) fail("receiver not locked by frame 8 with the lane stuck");
+  link_passes_at(10, 3, "stuck");
+  link_passes_at(17, 4, "stuck");
+  link_passes_at(24, 2, "stuck");
+  link_passes_at(31, 5, "stuck");
+  link_run(frame_end_edge(last_frame), 1'b1);
+  link_check_lane_counters();
+endtask
+
+// Random errors at the rate of the code and one line lane inverted at 5 %, five passes, over
+// more than 100 blocks
+task automatic test_link_long_lane(plm_code_e code);
+  localparam real LaneRate = 0.05;
+  longint last_frame = 112;
+  int unsigned lane;
+  real ber = code == PLM_CODE_T4 ? 3.0e-3 : 2.0e-3;
+  logic [31:0] skipped;
+  logic [31:0] late;
+  link_limit(last_frame, 0);
+  link_shift = longint'(random_below(random_state, PLM_W));
+  link_start_offset = int'(link_shift);
+  lane = random_below(random_state, PLM_W);
+  u_channel.set_noisy_lane(lane, LaneRate, 0, link_word(last_frame + 6, 0));
+  link_start(code, link_start_offset, ber, 1'b1);
+  link_run(frame_end_edge(last_frame), 1'b0);
+  if (!link_seen_lock) fail("receiver never locked");
+
+  // Leave the verdict on the counters to the long-run checker, which also needs the trace
+  link_report_lane_counters(skipped, late);
 endtask
 
 // Run the named link test, found stays low for other names
@@ -877,6 +946,10 @@ task automatic run_link_test(string name, output bit found);
     "rx_switch_unagreed_t4_t3": test_link_switch_unagreed(PLM_CODE_T4, PLM_CODE_T3);
     "rx_forge_two": test_link_forge_two();
     "rx_noisy_lane": test_link_noisy_lane();
+    "rx_stuck_lane_t3": test_link_stuck_lane(PLM_CODE_T3);
+    "rx_stuck_lane_t4": test_link_stuck_lane(PLM_CODE_T4);
+    "rx_long_lane_t3": test_link_long_lane(PLM_CODE_T3);
+    "rx_long_lane_t4": test_link_long_lane(PLM_CODE_T4);
 
     // Generated receive lines, kept out of the receive group that tb_top dispatches
     "rx_wrap_switch": test_rx_line_file();
