@@ -27,7 +27,7 @@ def run_part(name, command):
     # Echo the part without its verdict line, so that only the last line of this check decides
     for line in result.stdout.splitlines():
         if line.strip() not in ("TEST PASSED", "TEST FAILED"):
-            print(f"  {name}: {line}")
+            print(f"  {line}")
     passed = result.returncode == 0 and "TEST PASSED" in lines and "TEST FAILED" not in lines
     print(f"check_rx_long: {name} {'passed' if passed else 'failed'}", flush=True)
     return passed
