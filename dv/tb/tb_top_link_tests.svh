@@ -895,14 +895,15 @@ task automatic test_link_stuck_lane(plm_code_e code);
 endtask
 
 // Random errors at the rate of the code and one line lane inverted at 5 %, five passes, over
-// more than 100 blocks
+// the frames given by +frames
 task automatic test_link_long_lane(plm_code_e code);
   localparam real LaneRate = 0.05;
-  longint last_frame = 112;
+  longint last_frame = 120;
   int unsigned lane;
   real ber = code == PLM_CODE_T4 ? 3.0e-3 : 2.0e-3;
   logic [31:0] skipped;
   logic [31:0] late;
+  void'($value$plusargs("frames=%d", last_frame));
   link_limit(last_frame, 0);
   link_shift = longint'(random_below(random_state, PLM_W));
   link_start_offset = int'(link_shift);
