@@ -62,7 +62,7 @@ command below.
 | `make lint` | Verilator `-Wall` and slang on the shipped build, waivers with reasons in `rtl/lint/verilator.vlt` |
 | `make elab` | Yosys reads the design flat with the component decoders as black boxes, checks each decoder width on its own, and rejects latches, combinational loops, used nets without a driver and multiply driven nets. `syn/check_undriven.py` finds variables that no process drives |
 | `make test` | Unit and top-level tests, the mutant runs included |
-| `make test-long` | 420-block residual-error runs in both codes with the stored-syndrome check, outside CI |
+| `make test-long` | 420-block residual-error runs in both codes with the stored-syndrome check, and top-level runs of more than 100 blocks with a noisy line lane, outside CI |
 | `make synth` | OpenROAD flow synthesis and timing of each unit at full size, then of the receive core and the block assembled from their parts, outside CI (`UNIT=<name>` for one) |
 | `make -C syn netlist UNIT=<name>` | Icarus simulation of a unit's synthesis netlist against the reference model (`plm_bch_dec`, `plm_tx_framer`), outside CI |
 | `make model` | Murphi models of the syndrome store protocol and of the code switch announcement, each with its planted faults applied to copies, outside CI (needs `rumur` and `patch`) |
@@ -106,6 +106,9 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | Deepest bank FIFO at the target rates, t=3 / t=4 (store FIFOs of 16, flip FIFOs of 32) | reported | store 7 / 10 entries, flips 10 / 18 entries over 420 blocks | `make test-long` (`rx_long_t3`, `rx_long_t4`) |
 | Overhead reads that the next pass would have changed, t=3 / t=4 | counted | 0 of 421 / 0 of 421 | `make test-long` (`rx_long_overhead_t3`, `rx_long_overhead_t4`) |
 | Skipped decoder groups and late passes | none at the target rates | 0 and 0 over 414 passes in each code at the target rates, and in the write-back, crowded-bank, inverted-row and noisy-lane cases (one line lane at 3.5 % in either code). Dense groups on one store bank skip groups (known issue). Every pass, also after a skip, equals the model run over the groups it issued | `rx_long_t3`, `rx_long_t4`, `rx_decode` list |
+| Skipped decoder groups and late passes with one line lane stuck, random errors at 1.0e-3, `RX_PASSES` stepped from 5 to 3, 4, 2 and back to 5 | none | 0 and 0 in t=3 (lane stuck at 1) and t=4 (lane stuck at 0) over 40 frames, and with a lane at 50 % over 16 frames in t=4 with `RX_PASSES` at 3. Extra router cycles at most 1 a pass. With the store bank taken from the low five bits of the codeword, the same runs skipped 776, 891 and 274 groups and ran 20, 24 and 7 passes late | `make test` (`rx_stuck_lane_t3`, `rx_stuck_lane_t4`, `rx_noisy_lane`) |
+| Residual errors with one line lane inverted at 5 %, t=3 at 2.0e-3 / t=4 at 3.0e-3, five passes | none | none over 107 and 108 blocks, compared with the sent client words, no block flagged after start-up. The stored-syndrome check compared 560 and 565 pairs at 118 and 119 boundaries | `make test-long` (`rx_long_lane_t3`, `rx_long_lane_t4`) |
+| Pass length and router cycles with one line lane inverted at 5 %, t=3 / t=4 (median / 99% / max) | ends by cycle 425, at most 8 extra cycles, no skipped group or late pass | pass end 397 / 398 / 399 and 398 / 400 / 401 cycles, last issue at most cycle 379. Extra router cycles 0 / 2 / 3 and 1 / 4 / 5, router hold cycles at most 0 and 3. 0 groups skipped and 0 late passes over 114 and 115 passes | `make test-long` (`rx_long_lane_t3`, `rx_long_lane_t4`), `dv/unit/rx_decode/margin_report.py` |
 | Client words a frame, saturating client | 421 (t=3), 412 (t=4) | 421, 412 | `tx_t3_saturate`, `tx_t4_saturate` |
 | Steady 200 Gb/s client held off | never | never | `tx_steady_200g` |
 | Setup slack at the slow corner after synthesis, 450 MHz | no negative slack | +400.3 ps for the whole block (`plm_fec_top`, 2,810,205 cells, 242,518 flops, 152 macros, 466,897.3 um2), assembled from its parts. The receive core has +452.3 ps (2,382,739 cells), the decode loop +551.3 ps (1,202,371 cells), and the units +327.7 ps (`plm_tx_framer`) to +1,260.2 ps (`plm_syndrome_engine`). Timing is taken before placement, with no wires | `make synth`, table in `syn/README.rst` |
