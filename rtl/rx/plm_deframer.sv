@@ -648,6 +648,22 @@ module plm_deframer
   assign lead_in_range = (lead >= lead_t'(SyncLead - 1) && lead <= lead_t'(SyncLead + MaxDrift)) ||
       (lead >= lead_t'(SyncLead - 1 - PLM_WORDS) && lead <= lead_t'(SyncLead + MaxDrift - PLM_WORDS));
 
+  // Cover the flag rules, each alone
+  `PLM_COVER(rx_flag_marked, clk_i, rst_ni,
+             finish && verdict_q[finish_entry].valid && verdict_q[finish_entry].marked)
+  `PLM_COVER(rx_flag_untrusted_count, clk_i, rst_ni, finish && verdict_q[finish_entry].valid &&
+             !verdict_q[finish_entry].marked && !verdict_q[finish_entry].count_trusted &&
+             !verdict_q[finish_entry].nonzero && !verdict_q[finish_entry].code_differs)
+  `PLM_COVER(rx_flag_nonzero_syndrome, clk_i, rst_ni, finish && verdict_q[finish_entry].valid &&
+             !verdict_q[finish_entry].marked && verdict_q[finish_entry].count_trusted &&
+             verdict_q[finish_entry].nonzero && !verdict_q[finish_entry].code_differs)
+  `PLM_COVER(rx_flag_own_code, clk_i, rst_ni, finish && verdict_q[finish_entry].valid &&
+             !verdict_q[finish_entry].marked && verdict_q[finish_entry].count_trusted &&
+             !verdict_q[finish_entry].nonzero && verdict_q[finish_entry].code_differs)
+  `PLM_COVER(rx_flag_clear, clk_i, rst_ni, finish && verdict_q[finish_entry].valid &&
+             !verdict_q[finish_entry].marked && verdict_q[finish_entry].count_trusted &&
+             !verdict_q[finish_entry].nonzero && !verdict_q[finish_entry].code_differs)
+
   `PLM_ASSERT(VerdictBeforeFirstWord, clk_i, rst_ni, packed_valid |-> outgoing.done)
   `PLM_ASSERT(SummaryBeforeFlag, clk_i, rst_ni,
               finish && verdict_q[finish_entry].valid |-> verdict_q[finish_entry].summary_seen)

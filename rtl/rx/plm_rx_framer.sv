@@ -463,6 +463,31 @@ module plm_rx_framer
   assign lock_change_o = lock_change_q;
   assign slip_o = slip_q;
 
+  // Cover lock, frames, slips and loss
+  `PLM_COVER(rx_lock, clk_i, rst_ni, step_q && !locked_q && hunt_lanes != '0)
+  `PLM_COVER(rx_frame_good_agreed, clk_i, rst_ni,
+             step_q && frame_due && exact_hit && exact_lane.good && exact_lane.agreed)
+  `PLM_COVER(rx_frame_good_unagreed, clk_i, rst_ni,
+             step_q && frame_due && exact_hit && exact_lane.good && !exact_lane.agreed)
+  `PLM_COVER(rx_slip_dropped_bit, clk_i, rst_ni, step_q && slip_d &&
+             (slip_to == PLM_RX_AT_PREV || (slip_to == PLM_RX_AT_SAME && slip_lane.offset < offset_q)))
+  `PLM_COVER(rx_slip_inserted_bit, clk_i, rst_ni, step_q && slip_d &&
+             (slip_to == PLM_RX_AT_NEXT || (slip_to == PLM_RX_AT_SAME && slip_lane.offset > offset_q)))
+  `PLM_COVER(rx_slip_word_earlier, clk_i, rst_ni, step_q && slip_d && slip_to == PLM_RX_AT_PREV)
+  `PLM_COVER(rx_slip_word_later, clk_i, rst_ni, step_q && slip_d && slip_to == PLM_RX_AT_NEXT)
+  `PLM_COVER(rx_bad_frame_first, clk_i, rst_ni,
+             step_q && frame_due && decision_d.block && !decision_d.good && bad_count_q == 2'd0)
+  `PLM_COVER(rx_bad_frame_second, clk_i, rst_ni,
+             step_q && frame_due && decision_d.block && !decision_d.good && bad_count_q == 2'd1)
+  `PLM_COVER(rx_bad_frame_third, clk_i, rst_ni,
+             step_q && frame_due && decision_d.block && !decision_d.good && bad_count_q == 2'd2)
+  `PLM_COVER(rx_loss, clk_i, rst_ni, step_q && decision_d.loss)
+  `PLM_COVER(rx_bad_hit_without_crc_near_slip, clk_i, rst_ni,
+             step_q && frame_due && exact_hit && !exact_lane.good && slip_found)
+  `PLM_COVER(rx_bad_run_ended_by_good, clk_i, rst_ni,
+             step_q && frame_due && bad_count_q != '0 && exact_hit && exact_lane.good)
+  `PLM_COVER(rx_bad_run_ended_by_slip, clk_i, rst_ni, step_q && slip_d && bad_count_q != '0)
+
   `PLM_ASSERT(InfoOnFirstWord, clk_i, rst_ni, info_q.valid |-> word_valid_q && (word_index_q == '0))
   `PLM_ASSERT(IndexInBlock, clk_i, rst_ni, word_valid_q |-> (word_index_q <= index_t'(LastIndex)))
   `PLM_ASSERT(SingleSlipTarget, clk_i, rst_ni, !(step_q && frame_due) || $onehot0(slip_lanes))

@@ -132,6 +132,30 @@ module plm_rx_sched
   assign switch_seen_o = pending_q;
   assign disagree_o = disagree_q;
 
+  // Cover the schedule rules
+  `PLM_COVER(rx_block_t3, clk_i, rst_ni, step_i && decision_i.block && start_d.code == PLM_CODE_T3)
+  `PLM_COVER(rx_block_t4, clk_i, rst_ni, step_i && decision_i.block && start_d.code == PLM_CODE_T4)
+  `PLM_COVER(rx_lock_in_countdown, clk_i, rst_ni,
+             step_i && decision_i.block && decision_i.first && decision_i.copy.countdown != '0)
+  `PLM_COVER(rx_switch_announced, clk_i, rst_ni, step_i && decision_i.block && !decision_i.first &&
+             decision_i.good && decision_i.agreed && !copies_match && announce)
+  `PLM_COVER(rx_switch_announced_lead_min, clk_i, rst_ni, step_i && decision_i.block &&
+             !decision_i.first && decision_i.good && decision_i.agreed && !copies_match && announce &&
+             decision_i.copy.countdown == PLM_COUNTDOWN_W'(PLM_SWITCH_MIN))
+  `PLM_COVER(rx_switch_announced_lead_max, clk_i, rst_ni, step_i && decision_i.block &&
+             !decision_i.first && decision_i.good && decision_i.agreed && !copies_match && announce &&
+             decision_i.copy.countdown == PLM_COUNTDOWN_W'(PLM_SWITCH_MAX))
+  `PLM_COVER(rx_schedule_override, clk_i, rst_ni, step_i && disagree_d)
+  `PLM_COVER(rx_switch_t3_to_t4, clk_i, rst_ni, step_i && decision_i.block && !decision_i.first &&
+             at_switch && current_q == PLM_CODE_T3 && current_d == PLM_CODE_T4)
+  `PLM_COVER(rx_switch_t4_to_t3, clk_i, rst_ni, step_i && decision_i.block && !decision_i.first &&
+             at_switch && current_q == PLM_CODE_T4 && current_d == PLM_CODE_T3)
+  `PLM_COVER(rx_switch_at_unagreed_frame, clk_i, rst_ni, step_i && decision_i.block &&
+             !decision_i.first && at_switch && !(decision_i.good && decision_i.agreed))
+  `PLM_COVER(rx_switch_across_wrap, clk_i, rst_ni,
+             step_i && decision_i.block && ahead && switch_at_q < frame_count)
+  `PLM_COVER(rx_switch_dropped_at_loss, clk_i, rst_ni, step_i && decision_i.loss && pending_q)
+
   `PLM_ASSERT(DisagreeOnBlock, clk_i, rst_ni, disagree_q |-> start_q.valid)
   `PLM_ASSERT(BlockOrLoss, clk_i, rst_ni, !(decision_i.block && decision_i.loss))
 

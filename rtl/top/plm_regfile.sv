@@ -481,6 +481,49 @@ module plm_regfile
                            wdata_ctrl.reserved, wdata_cnt_ctrl.reserved, wdata_inject.arm,
                            wdata_inject.reserved};
 
+  // Cover refusals, interrupts and counters
+  `PLM_COVER(tx_code_next_refused_pending, clk_i, rst_ni, write_code_next && tx_stat_i.pending_after)
+  `PLM_COVER(tx_code_next_in_reset, clk_i, rst_ni, code_next_accept && tx_reset_q)
+  `PLM_COVER(tx_write_refused_in_reset, clk_i, rst_ni, (write_switch_at || write_inject) && tx_reset_q)
+  `PLM_COVER(irq_tx_refused_set, clk_i, rst_ni, irq_set[PLM_IRQ_TX_REFUSED] && irq_enable_q[PLM_IRQ_TX_REFUSED])
+  `PLM_COVER(irq_tx_refused_masked, clk_i, rst_ni, irq_set[PLM_IRQ_TX_REFUSED] && !irq_enable_q[PLM_IRQ_TX_REFUSED])
+  `PLM_COVER(irq_tx_refused_cleared, clk_i, rst_ni,
+             irq_clear[PLM_IRQ_TX_REFUSED] && irq_status_q[PLM_IRQ_TX_REFUSED] && !irq_set[PLM_IRQ_TX_REFUSED])
+  `PLM_COVER(irq_tx_switched_set, clk_i, rst_ni, irq_set[PLM_IRQ_TX_SWITCHED] && irq_enable_q[PLM_IRQ_TX_SWITCHED])
+  `PLM_COVER(irq_tx_switched_masked, clk_i, rst_ni, irq_set[PLM_IRQ_TX_SWITCHED] && !irq_enable_q[PLM_IRQ_TX_SWITCHED])
+  `PLM_COVER(irq_tx_switched_cleared, clk_i, rst_ni,
+             irq_clear[PLM_IRQ_TX_SWITCHED] && irq_status_q[PLM_IRQ_TX_SWITCHED] && !irq_set[PLM_IRQ_TX_SWITCHED])
+  `PLM_COVER(irq_rx_lock_change_set, clk_i, rst_ni, irq_set[PLM_IRQ_RX_LOCK_CHANGE] && irq_enable_q[PLM_IRQ_RX_LOCK_CHANGE])
+  `PLM_COVER(irq_rx_lock_change_masked, clk_i, rst_ni, irq_set[PLM_IRQ_RX_LOCK_CHANGE] && !irq_enable_q[PLM_IRQ_RX_LOCK_CHANGE])
+  `PLM_COVER(irq_rx_lock_change_cleared, clk_i, rst_ni,
+             irq_clear[PLM_IRQ_RX_LOCK_CHANGE] && irq_status_q[PLM_IRQ_RX_LOCK_CHANGE] && !irq_set[PLM_IRQ_RX_LOCK_CHANGE])
+  `PLM_COVER(irq_rx_slip_set, clk_i, rst_ni, irq_set[PLM_IRQ_RX_SLIP] && irq_enable_q[PLM_IRQ_RX_SLIP])
+  `PLM_COVER(irq_rx_slip_masked, clk_i, rst_ni, irq_set[PLM_IRQ_RX_SLIP] && !irq_enable_q[PLM_IRQ_RX_SLIP])
+  `PLM_COVER(irq_rx_slip_cleared, clk_i, rst_ni,
+             irq_clear[PLM_IRQ_RX_SLIP] && irq_status_q[PLM_IRQ_RX_SLIP] && !irq_set[PLM_IRQ_RX_SLIP])
+  `PLM_COVER(irq_rx_switch_seen_set, clk_i, rst_ni, irq_set[PLM_IRQ_RX_SWITCH_SEEN] && irq_enable_q[PLM_IRQ_RX_SWITCH_SEEN])
+  `PLM_COVER(irq_rx_switch_seen_masked, clk_i, rst_ni, irq_set[PLM_IRQ_RX_SWITCH_SEEN] && !irq_enable_q[PLM_IRQ_RX_SWITCH_SEEN])
+  `PLM_COVER(irq_rx_switch_seen_cleared, clk_i, rst_ni,
+             irq_clear[PLM_IRQ_RX_SWITCH_SEEN] && irq_status_q[PLM_IRQ_RX_SWITCH_SEEN] && !irq_set[PLM_IRQ_RX_SWITCH_SEEN])
+  `PLM_COVER(irq_rx_code_disagree_set, clk_i, rst_ni, irq_set[PLM_IRQ_RX_CODE_DISAGREE] && irq_enable_q[PLM_IRQ_RX_CODE_DISAGREE])
+  `PLM_COVER(irq_rx_code_disagree_masked, clk_i, rst_ni, irq_set[PLM_IRQ_RX_CODE_DISAGREE] && !irq_enable_q[PLM_IRQ_RX_CODE_DISAGREE])
+  `PLM_COVER(irq_rx_code_disagree_cleared, clk_i, rst_ni,
+             irq_clear[PLM_IRQ_RX_CODE_DISAGREE] && irq_status_q[PLM_IRQ_RX_CODE_DISAGREE] && !irq_set[PLM_IRQ_RX_CODE_DISAGREE])
+  `PLM_COVER(irq_rx_bad_block_set, clk_i, rst_ni, irq_set[PLM_IRQ_RX_BAD_BLOCK] && irq_enable_q[PLM_IRQ_RX_BAD_BLOCK])
+  `PLM_COVER(irq_rx_bad_block_masked, clk_i, rst_ni, irq_set[PLM_IRQ_RX_BAD_BLOCK] && !irq_enable_q[PLM_IRQ_RX_BAD_BLOCK])
+  `PLM_COVER(irq_rx_bad_block_cleared, clk_i, rst_ni,
+             irq_clear[PLM_IRQ_RX_BAD_BLOCK] && irq_status_q[PLM_IRQ_RX_BAD_BLOCK] && !irq_set[PLM_IRQ_RX_BAD_BLOCK])
+  `PLM_COVER(irq_cnt_saturated_set, clk_i, rst_ni, irq_set[PLM_IRQ_CNT_SATURATED] && irq_enable_q[PLM_IRQ_CNT_SATURATED])
+  `PLM_COVER(irq_cnt_saturated_masked, clk_i, rst_ni, irq_set[PLM_IRQ_CNT_SATURATED] && !irq_enable_q[PLM_IRQ_CNT_SATURATED])
+  `PLM_COVER(irq_cnt_saturated_cleared, clk_i, rst_ni,
+             irq_clear[PLM_IRQ_CNT_SATURATED] && irq_status_q[PLM_IRQ_CNT_SATURATED] && !irq_set[PLM_IRQ_CNT_SATURATED])
+  `PLM_COVER(cnt_snapshot_taken, clk_i, rst_ni, cnt_snapshot && !cnt_clear)
+  `PLM_COVER(cnt_clear_taken, clk_i, rst_ni, cnt_clear && !cnt_snapshot)
+  `PLM_COVER(cnt_snapshot_and_clear, clk_i, rst_ni, cnt_snapshot && cnt_clear)
+  `PLM_COVER(cnt_snapshot_on_increment, clk_i, rst_ni, cnt_snapshot && cnt_inc_i != '0)
+  `PLM_COVER(cnt_clear_on_increment, clk_i, rst_ni, cnt_clear && cnt_inc_i != '0)
+  `PLM_COVER(cnt_saturation, clk_i, rst_ni, cnt_reached_max != '0)
+
   // Check APB protocol
   `PLM_ASSERT(ApbEnableNeedsSelect, clk_i, rst_ni, apb_penable_i |-> apb_psel_i)
   `PLM_ASSERT(ApbAccessFollowsSetup, clk_i, rst_ni, (apb_psel_i && apb_penable_i) |-> $past

@@ -310,6 +310,35 @@ module plm_tx_framer
       req_i.code_next_wr, req_i.wdata, frames_left[FrameCountW-1:PLM_COUNTDOWN_W]
   };
 
+  // Cover the schedule and the injection
+  `PLM_COVER(tx_commit_t3, clk_i, rst_ni, commit && frame_code == PLM_CODE_T3)
+  `PLM_COVER(tx_commit_t4, clk_i, rst_ni, commit && frame_code == PLM_CODE_T4)
+  `PLM_COVER(tx_switch_t3_to_t4, clk_i, rst_ni,
+             commit && switch_due && code_q == PLM_CODE_T3 && new_code_q == PLM_CODE_T4)
+  `PLM_COVER(tx_switch_t4_to_t3, clk_i, rst_ni,
+             commit && switch_due && code_q == PLM_CODE_T4 && new_code_q == PLM_CODE_T3)
+  `PLM_COVER(tx_switch_lead_min, clk_i, rst_ni,
+             switch_accept && switch_distance == FrameCountW'(PLM_SWITCH_MIN))
+  `PLM_COVER(tx_switch_lead_max, clk_i, rst_ni,
+             switch_accept && switch_distance == FrameCountW'(PLM_SWITCH_MAX))
+  `PLM_COVER(tx_switch_across_wrap, clk_i, rst_ni, switch_accept && switch_target < committing_frame)
+  `PLM_COVER(tx_switch_at_in_commit_cycle, clk_i, rst_ni, switch_accept && commit)
+  `PLM_COVER(tx_switch_at_refused_pending, clk_i, rst_ni, req_i.switch_at_wr && pending_after)
+  `PLM_COVER(tx_switch_at_refused_short, clk_i, rst_ni, req_i.switch_at_wr && !pending_after &&
+             switch_distance < FrameCountW'(PLM_SWITCH_MIN))
+  `PLM_COVER(tx_switch_at_refused_far, clk_i, rst_ni, req_i.switch_at_wr && !pending_after &&
+             switch_distance > FrameCountW'(PLM_SWITCH_MAX))
+  `PLM_COVER(tx_inject_row_first, clk_i, rst_ni, commit && inject_armed_q && inject_row_q == '0)
+  `PLM_COVER(tx_inject_row_last, clk_i, rst_ni, commit && inject_armed_q && inject_row_q == MaxRow)
+  `PLM_COVER(tx_inject_col_first, clk_i, rst_ni, commit && inject_armed_q && inject_col_q == '0)
+  `PLM_COVER(tx_inject_col_last, clk_i, rst_ni, commit && inject_armed_q && inject_col_q == MaxRow)
+  `PLM_COVER(tx_inject_parity_col, clk_i, rst_ni, commit && inject_armed_q &&
+             inject_col_q >= (frame_code == PLM_CODE_T4 ? PLM_ROW_W'(PLM_INFO_T4) :
+                                                          PLM_ROW_W'(PLM_INFO_T3)))
+  `PLM_COVER(tx_inject_refused_range, clk_i, rst_ni, inject_refuse)
+  `PLM_COVER(tx_inject_cancelled, clk_i, rst_ni,
+             inject_accept && !req_i.wdata[InjectArmBit] && inject_armed_q)
+
   // Check the invariants
   `PLM_ASSERT(OneRequest, clk_i, rst_ni, $onehot0({req_i.code_next_wr, req_i.switch_at_wr,
                                                    req_i.inject_wr}))
