@@ -10,4 +10,5 @@ dv/tb/plm_tb_rx_driver.sv
 dv/tb/plm_tb_line_channel.sv
 dv/tb/plm_tb_rx_monitor.sv
 dv/tb/plm_tb_syn_check.sv
+dv/tb/plm_tb_cover.sv
 dv/tb/tb_top.sv
