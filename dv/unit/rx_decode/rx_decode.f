@@ -15,4 +15,5 @@ rtl/rx/plm_syn_store.sv
 rtl/rx/plm_sched.sv
 rtl/rx/plm_corr_router.sv
 rtl/rx/plm_rx_decode.sv
+dv/tb/plm_tb_cover_decode.sv
 dv/unit/rx_decode/plm_rx_decode_tb.sv
