@@ -82,16 +82,17 @@ endmodule
 module plm_tb_cover_core
   import plm_pkg::*;
 (
-    input logic                clk_i,
-    input logic                rst_ni,
-    input logic                line_valid_i,
-    input logic                boundary_i,
-    input logic                pass_busy_i,
-    input logic                locked_i,
-    input logic                issue_i,
-    input logic                pair_start_i,
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    line_valid_i,
+    input logic                    framer_step_i,
+    input logic                    start_near_i,
+    input logic                    pass_busy_i,
+    input logic                    locked_i,
+    input logic                    issue_i,
+    input logic                    pair_start_i,
     input logic [PLM_PASSES_W-1:0] pair_age_i,
-    input logic                mixed_i
+    input logic                    mixed_i
 );
 
   // Remember a loss until the next lock
@@ -110,7 +111,8 @@ module plm_tb_cover_core
   end
 
   `PLM_COVER(rx_relock, clk_i, rst_ni, lost_q && locked_i)
-  `PLM_COVER(rx_gap_at_boundary, clk_i, rst_ni, boundary_i && !line_valid_i)
+  // The line word before or after the gap holds the start of the next block
+  `PLM_COVER(rx_gap_at_boundary, clk_i, rst_ni, start_near_i && !framer_step_i)
   `PLM_COVER(rx_gap_in_pass, clk_i, rst_ni, pass_busy_i && !line_valid_i)
 
   // Age 1 is the newest pair of the window, age 5 the oldest
@@ -195,17 +197,18 @@ bind plm_regfile plm_tb_cover_passes u_cover_passes (
 );
 
 bind plm_rx_core plm_tb_cover_core u_cover_core (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .line_valid_i(line_valid_i),
-    .boundary_i  (boundary),
-    .pass_busy_i (pass_busy),
-    .locked_i    (u_framer.locked_o),
-    .issue_i     (u_decode.u_sched.issue),
-    .pair_start_i(u_decode.u_sched.pair_start),
-    .pair_age_i  (u_decode.u_sched.pairs_left_q),
-    .mixed_i     (blocks[pair_older[u_decode.u_sched.slot_q]].code !=
-                  pair_code[u_decode.u_sched.slot_q])
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .line_valid_i (line_valid_i),
+    .framer_step_i(u_framer.step_q),
+    .start_near_i (u_framer.locked_q && u_framer.words_to_frame_q <= 1),
+    .pass_busy_i  (pass_busy),
+    .locked_i     (u_framer.locked_o),
+    .issue_i      (u_decode.u_sched.issue),
+    .pair_start_i (u_decode.u_sched.pair_start),
+    .pair_age_i   (u_decode.u_sched.pairs_left_q),
+    .mixed_i      (blocks[pair_older[u_decode.u_sched.slot_q]].code !=
+                   pair_code[u_decode.u_sched.slot_q])
 );
 
 bind plm_deframer plm_tb_cover_count u_cover_count (

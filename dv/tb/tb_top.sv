@@ -386,6 +386,7 @@ module tb_top;
   `include "tb_top_rx_tests.svh"
   `include "tb_top_link_tests.svh"
   `include "tb_top_ctrl_tests.svh"
+  `include "tb_top_cover_tests.svh"
 
   // Run the named transmit test, found stays low for other names
   task automatic run_tx_test(string name, output bit found);
@@ -429,7 +430,7 @@ module tb_top;
   // Each test group answers in a process of its own. Verilator inlines every
   // task into the process that calls it, and one process holding all tests
   // made a single function that took the compiler over ten minutes.
-  localparam int unsigned TestGroups = 4;
+  localparam int unsigned TestGroups = 5;
   bit groups_go = 1'b0;
   int unsigned groups_answered = 0;
   bit test_done = 1'b0;
@@ -464,6 +465,13 @@ module tb_top;
     bit found;
     wait (groups_go);
     run_ctrl_test(test_name, found);
+    answer(found);
+  end
+
+  initial begin : cover_group
+    bit found;
+    wait (groups_go);
+    run_cover_test(test_name, found);
     answer(found);
   end
 
