@@ -25,7 +25,9 @@ Firmware controls the block over APB4.
 The port list, frame format, register map and every timing rule are in
 [doc/interface.rst](doc/interface.rst). The review findings on the
 architecture, and the test or run that covers each one, are in
-[doc/design_review.rst](doc/design_review.rst). The register header for
+[doc/design_review.rst](doc/design_review.rst). The cover points that show
+each rule of the specification exercised, and the tests that reach them, are in
+[doc/test_plan.rst](doc/test_plan.rst). The register header for
 software is [sw/include/plm_fec_regs.h](sw/include/plm_fec_regs.h).
 
 ## Features
