@@ -50,7 +50,7 @@ in ``plm_regfile``.
      - ``rx_gaps_boundary``, ``cover_switch_far``, ``ctrl_inject_t3``
    * - ``tx_commit_t4``
      - A frame commits in T4.
-     - ``rx_gaps_count``, ``rx_gaps_pass``, ``cover_passes_walk``
+     - ``cover_passes_walk``, ``rx_gaps_count``, ``rx_gaps_pass``
    * - ``tx_switch_t3_to_t4``
      - The switch frame of a switch from T3 to T4 commits.
      - ``tx_switch_phases``, ``ctrl_irq``, ``rx_count_untrusted``
@@ -59,7 +59,7 @@ in ``plm_regfile``.
      - ``tx_switch_phases``, ``cover_switch_unagreed``, ``rx_forge_early``
    * - ``tx_switch_lead_min``
      - A ``TX_SWITCH_AT`` target 16 frames after the committing frame is accepted.
-     - ``tx_switch_phases``, ``rx_switch_back``, ``rx_switch_refused``
+     - ``tx_switch_phases``, ``cover_switch_unagreed``, ``rx_switch_back``
    * - ``tx_switch_lead_max``
      - A ``TX_SWITCH_AT`` target 1023 frames after the committing frame is accepted.
      - ``cover_switch_far``, ``tx_refuse``
@@ -79,23 +79,23 @@ in ``plm_regfile``.
      - ``cover_switch_far``, ``tx_framer_t3``, ``tx_framer_t4``
    * - ``tx_switch_at_refused_short``
      - A ``TX_SWITCH_AT`` target fewer than 16 frames ahead is refused.
-     - ``tx_refuse``, ``cover_switch_far``, ``tx_framer_reset``
+     - ``cover_switch_far``, ``tx_refuse``, ``tx_framer_reset``
    * - ``tx_switch_at_refused_far``
      - A ``TX_SWITCH_AT`` target more than 1023 frames ahead is refused.
      - ``cover_switch_far``, ``tx_refuse``, ``ctrl_irq``
    * - ``tx_code_next_refused_pending``
      - A ``TX_CODE_NEXT`` write while a switch is pending is refused.
-     - ``rx_switch_refused``, ``cover_switch_far``, ``regfile_unit``
+     - ``cover_switch_far``, ``rx_switch_refused``, ``regfile_unit``
    * - ``tx_code_next_in_reset``
      - A ``TX_CODE_NEXT`` write is accepted while the transmitter is held in soft reset.
-     - ``cover_passes_walk``, ``rx_gaps_count``, ``rx_gaps_pass``
+     - ``cover_passes_walk``, ``cover_count_rules``, ``cover_switch_unagreed``
    * - ``tx_write_refused_in_reset``
      - A ``TX_SWITCH_AT`` or ``TX_INJECT`` write is refused while the transmitter is held in
        soft reset.
      - ``regfile_unit``, ``tx_refuse``, ``tx_soft_reset``
    * - ``tx_inject_row_first``
      - A flip in row 0 is committed with its frame.
-     - ``ctrl_inject_t3``, ``ctrl_inject_t4``, ``cover_switch_far``
+     - ``cover_switch_far``, ``ctrl_inject_t3``, ``ctrl_inject_t4``
    * - ``tx_inject_row_last``
      - A flip in row 479 is committed with its frame.
      - ``cover_switch_far``, ``tx_inject``, ``ctrl_inject_t3``
@@ -107,7 +107,7 @@ in ``plm_regfile``.
      - ``cover_switch_far``, ``tx_framer_t3``, ``tx_framer_t4``
    * - ``tx_inject_parity_col``
      - A flip in a parity column of the frame's code is committed with its frame.
-     - ``tx_inject``, ``cover_switch_far``, ``ctrl_inject_t3``
+     - ``cover_switch_far``, ``tx_inject``, ``ctrl_inject_t3``
    * - ``tx_inject_refused_range``
      - A ``TX_INJECT`` row or column above 479 is refused.
      - ``tx_refuse``, ``tx_framer_reset``, ``tx_framer_t3``
@@ -130,17 +130,17 @@ follows.
      - Tests
    * - ``rx_lock``
      - The hunt ends in lock.
-     - ``cover_switch_far``, ``rx_align_relock``, ``rx_loss_relock``
+     - ``cover_switch_far``, ``cover_passes_walk``, ``rx_align_relock``
    * - ``rx_frame_good_agreed``
      - A locked frame at the expected offset is good and agreed.
-     - ``cover_passes_walk``, ``cover_switch_far``, ``ctrl_inject_t3``
+     - ``cover_passes_walk``, ``cover_switch_far``, ``rx_gaps_boundary``
    * - ``rx_frame_good_unagreed``
      - A locked frame at the expected offset is good but not agreed, so it keeps the expected
        count.
      - ``rx_switch_unagreed_t3_t4``, ``rx_switch_unagreed_t4_t3``, ``rx_forge_lone_count``
    * - ``rx_slip_dropped_bit``
      - A slip to an earlier offset, which a dropped bit causes.
-     - ``rx_slip_drop_t3``, ``rx_slip_random``, ``rx_slip_word_edge``
+     - ``cover_count_rules``, ``rx_slip_drop_t3``, ``rx_slip_random``
    * - ``rx_slip_inserted_bit``
      - A slip to a later offset, which an inserted bit causes.
      - ``rx_slip_insert_t4``, ``rx_slip_random``, ``rx_slip_word_edge``
@@ -152,16 +152,16 @@ follows.
      - ``rx_slip_word_edge``
    * - ``rx_bad_frame_first``
      - The first bad frame in a row is taken as a block.
-     - ``rx_false_frame``, ``rx_count_untrusted``, ``rx_align_relock``
+     - ``rx_false_frame``, ``rx_count_untrusted``, ``cover_count_rules``
    * - ``rx_bad_frame_second``
      - The second bad frame in a row is taken as a block.
-     - ``rx_align_relock``, ``rx_loss_relock``, ``cover_switch_far``
+     - ``cover_switch_far``, ``rx_align_relock``, ``rx_loss_relock``
    * - ``rx_bad_frame_third``
      - The third bad frame in a row is taken as a block.
-     - ``rx_align_relock``, ``rx_loss_relock``, ``cover_switch_far``
+     - ``cover_switch_far``, ``rx_align_relock``, ``rx_loss_relock``
    * - ``rx_loss``
      - The fourth bad frame in a row is a loss of lock.
-     - ``rx_align_relock``, ``rx_loss_relock``, ``cover_switch_far``
+     - ``cover_switch_far``, ``rx_align_relock``, ``rx_loss_relock``
    * - ``rx_bad_hit_without_crc_near_slip``
      - A hit at the expected offset without a CRC-valid copy is a bad frame although a slip
        target lies nearby. No test reaches it, and no line can. The alignment word differs from
@@ -177,7 +177,7 @@ follows.
      - ``cover_count_rules``
    * - ``rx_relock``
      - The receiver locks again after a loss of lock.
-     - ``rx_align_relock``, ``rx_loss_relock``, ``cover_switch_far``
+     - ``cover_switch_far``, ``rx_align_relock``, ``rx_loss_relock``
 
 Code schedule
 -------------
@@ -194,19 +194,19 @@ bound into ``plm_rx_core``.
      - Tests
    * - ``rx_block_t3``
      - A block is taken in T3.
-     - ``cover_switch_far``, ``ctrl_inject_t3``, ``rx_gaps_boundary``
+     - ``cover_switch_far``, ``rx_gaps_boundary``, ``ctrl_inject_t3``
    * - ``rx_block_t4``
      - A block is taken in T4.
-     - ``cover_passes_walk``, ``ctrl_inject_t4``, ``rx_gaps_count``
+     - ``cover_passes_walk``, ``cover_count_rules``, ``ctrl_inject_t4``
    * - ``rx_lock_in_countdown``
      - The lock block carries an announced switch, so the schedule is loaded with it.
      - ``cover_switch_far``, ``rx_switch_back``
    * - ``rx_switch_announced``
      - An agreed frame announces a switch that the schedule takes.
-     - ``cover_switch_far``, ``rx_forge_early``, ``rx_forge_lone_count``
+     - ``cover_switch_far``, ``cover_switch_unagreed``, ``rx_forge_early``
    * - ``rx_switch_announced_lead_min``
      - The announcing frame carries a countdown of 16.
-     - ``rx_switch_refused``, ``cover_switch_unagreed``, ``ctrl_irq``
+     - ``cover_switch_unagreed``, ``rx_switch_refused``, ``ctrl_irq``
    * - ``rx_switch_announced_lead_max``
      - The announcing frame carries a countdown of 1023.
      - ``cover_switch_far``
@@ -231,19 +231,19 @@ bound into ``plm_rx_core``.
      - ``cover_switch_far``, ``rx_switch_unlocked``
    * - ``rx_mixed_pair_age_1``
      - The pair that straddles a switch is decoded as the newest pair of the window.
-     - ``ctrl_irq``, ``rx_forge_early``, ``rx_forge_lone_count``
+     - ``cover_switch_unagreed``, ``ctrl_irq``, ``rx_forge_early``
    * - ``rx_mixed_pair_age_2``
      - The pair that straddles a switch is decoded as the second newest pair.
-     - ``ctrl_irq``, ``rx_forge_early``, ``rx_forge_lone_count``
+     - ``cover_switch_unagreed``, ``ctrl_irq``, ``rx_forge_early``
    * - ``rx_mixed_pair_age_3``
      - The pair that straddles a switch is decoded as the third newest pair.
-     - ``ctrl_irq``, ``rx_forge_early``, ``rx_forge_lone_count``
+     - ``cover_switch_unagreed``, ``ctrl_irq``, ``rx_forge_early``
    * - ``rx_mixed_pair_age_4``
      - The pair that straddles a switch is decoded as the fourth newest pair.
-     - ``ctrl_irq``, ``rx_forge_early``, ``rx_forge_lone_count``
+     - ``cover_switch_unagreed``, ``ctrl_irq``, ``rx_forge_early``
    * - ``rx_mixed_pair_age_5``
      - The pair that straddles a switch is decoded as the oldest pair.
-     - ``ctrl_irq``, ``rx_forge_early``, ``rx_forge_lone_count``
+     - ``cover_switch_unagreed``, ``ctrl_irq``, ``rx_forge_early``
 
 Bad flag and word count
 -----------------------
@@ -262,16 +262,16 @@ is fixed. The count points are taken in a testbench module bound into
    * - ``rx_flag_clear``
      - An unmarked block with a trusted count, zero syndromes and its own code is delivered
        without the flag.
-     - ``ctrl_inject_t3``, ``ctrl_inject_t4``, ``cover_passes_walk``
+     - ``cover_passes_walk``, ``cover_switch_far``, ``rx_gaps_boundary``
    * - ``rx_flag_marked``
      - A marked block is flagged.
-     - ``rx_slip_random``, ``rx_slip_word_edge``, ``ctrl_slip_mid_pass_t3``
+     - ``rx_slip_random``, ``rx_slip_word_edge``, ``cover_switch_far``
    * - ``rx_flag_untrusted_count``
      - A block is flagged for an untrusted count alone.
      - ``cover_count_rules``, ``rx_count_untrusted``, ``rx_own_code``
    * - ``rx_flag_nonzero_syndrome``
      - A block is flagged for a nonzero syndrome alone.
-     - ``ctrl_rx_count_t3``, ``ctrl_rx_count_t4``, ``rx_passes_change``
+     - ``rx_gaps_boundary``, ``ctrl_rx_count_t3``, ``ctrl_rx_count_t4``
    * - ``rx_flag_own_code``
      - A block is flagged because its own copies name the other code, alone.
      - ``rx_switch_unagreed_t3_t4``, ``rx_own_code``
@@ -280,7 +280,7 @@ is fixed. The count points are taken in a testbench module bound into
      - ``rx_count_untrusted``
    * - ``rx_count_copies_disagree``
      - Two CRC-valid copies of the next block differ.
-     - ``rx_own_code``, ``cover_count_rules``
+     - ``cover_count_rules``, ``rx_own_code``
    * - ``rx_count_above_slots``
      - The agreed count is above the slot count of the block's code.
      - ``rx_switch_unagreed_t4_t3``, ``cover_count_rules``
@@ -289,12 +289,10 @@ is fixed. The count points are taken in a testbench module bound into
      - ``rx_switch_unagreed_t4_t3``, ``cover_count_rules``
    * - ``rx_count_one_copy``
      - A single CRC-valid copy gives a trusted count.
-     - ``rx_forge_lone_count``, ``cover_count_rules``, ``rx_switch_unagreed_t4_t3``
+     - ``cover_count_rules``, ``rx_forge_lone_count``, ``rx_switch_unagreed_t4_t3``
    * - ``rx_count_two_copies``
      - Two identical CRC-valid copies give a trusted count while the third fails its CRC.
-       Expected from ``cover_count_rules``, which keeps two copies of frame 6 for it, and not
-       yet confirmed by a coverage run.
-     - none
+     - ``cover_count_rules``
 
 RX_PASSES
 ---------
@@ -314,7 +312,7 @@ receive block boundary.
      - ``cover_passes_walk``, ``rx_passes_change``
    * - ``rx_passes_2``
      - Two passes take effect at a boundary.
-     - ``rx_passes_change``, ``cover_passes_walk``
+     - ``cover_passes_walk``, ``rx_passes_change``
    * - ``rx_passes_3``
      - Three passes take effect at a boundary.
      - ``ctrl_reset_rx``, ``rx_noisy_lane``, ``cover_passes_walk``
@@ -323,7 +321,7 @@ receive block boundary.
      - ``ctrl_reset_tx``, ``cover_passes_walk``
    * - ``rx_passes_5``
      - Five passes take effect at a boundary.
-     - ``cover_switch_far``, ``ctrl_inject_t3``, ``ctrl_inject_t4``
+     - ``cover_switch_far``, ``rx_gaps_boundary``, ``cover_count_rules``
    * - ``rx_passes_write_at_boundary``
      - An ``RX_PASSES`` write lands in a boundary cycle.
      - ``rx_passes_change``
@@ -424,7 +422,7 @@ that they stay clear of changes inside the router and the store.
      - ``rx_noisy_lane``, ``rx_decode_noisy_lane``, ``rx_decode_noisy_lane_t3``
    * - ``rx_flip_fifo_room_mark``
      - A window memory flip FIFO reaches its room mark, so its room flag falls.
-     - ``rx_false_frame``, ``rx_slip_random``, ``ctrl_slip_mid_pass_t4``
+     - ``rx_false_frame``, ``cover_switch_far``, ``rx_slip_random``
 
 Line gaps
 ---------
@@ -441,8 +439,10 @@ block start is taken from the framer's count of line words to the next frame.
      - Tests
    * - ``rx_gap_at_boundary``
      - The line has a gap just before or just after the line word that holds the start of a
-       block, while locked. Expected from ``rx_gaps_boundary``, whose gaps lie at the block
-       start, and not yet confirmed by a coverage run of this form of the point.
+       block, while locked. No test reaches it as written. ``rx_gaps_boundary`` leaves gaps
+       within one word of every block start, but the framer counts words to the next frame
+       several line words behind the line, after its alignment search, so the point looks at the
+       wrong line word. It must be moved by that latency.
      - none
    * - ``rx_gap_in_pass``
      - The line has a gap while a pass runs.
@@ -475,34 +475,34 @@ cleared by a write of one while set. The points sit in ``plm_regfile``.
      - ``regfile_unit``, ``ctrl_irq``, ``tx_refuse``
    * - ``irq_tx_switched_masked``
      - ``TX_SWITCHED`` is set while masked.
-     - ``tx_switch_phases``, ``rx_forge_early``, ``rx_forge_lone_count``
+     - ``tx_switch_phases``, ``cover_switch_unagreed``, ``rx_forge_early``
    * - ``irq_tx_switched_cleared``
      - ``TX_SWITCHED`` is cleared by a write of one.
      - ``regfile_unit``, ``ctrl_irq``, ``rx_switch_refused``
    * - ``irq_rx_lock_change_set``
      - ``RX_LOCK_CHANGE`` is set while enabled.
-     - ``ctrl_irq``, ``ctrl_reset_hard``, ``ctrl_reset_rx``
+     - ``cover_count_rules``, ``ctrl_irq``, ``ctrl_reset_hard``
    * - ``irq_rx_lock_change_masked``
      - ``RX_LOCK_CHANGE`` is set while masked.
-     - ``rx_align_relock``, ``rx_loss_relock``, ``cover_switch_far``
+     - ``cover_switch_far``, ``rx_align_relock``, ``rx_loss_relock``
    * - ``irq_rx_lock_change_cleared``
      - ``RX_LOCK_CHANGE`` is cleared by a write of one.
-     - ``regfile_unit``, ``cover_count_rules``, ``ctrl_irq``
+     - ``cover_count_rules``, ``regfile_unit``, ``ctrl_irq``
    * - ``irq_rx_slip_set``
      - ``RX_SLIP`` is set while enabled.
-     - ``regfile_unit``, ``cover_count_rules``
+     - ``cover_count_rules``, ``regfile_unit``
    * - ``irq_rx_slip_masked``
      - ``RX_SLIP`` is set while masked.
      - ``rx_slip_random``, ``rx_slip_word_edge``, ``ctrl_slip_mid_pass_t3``
    * - ``irq_rx_slip_cleared``
      - ``RX_SLIP`` is cleared by a write of one.
-     - ``regfile_unit``, ``cover_count_rules``, ``rx_slip_word_edge``
+     - ``cover_count_rules``, ``regfile_unit``, ``rx_slip_word_edge``
    * - ``irq_rx_switch_seen_set``
      - ``RX_SWITCH_SEEN`` is set while enabled.
      - ``ctrl_irq``, ``regfile_unit``
    * - ``irq_rx_switch_seen_masked``
      - ``RX_SWITCH_SEEN`` is set while masked.
-     - ``cover_switch_far``, ``rx_forge_early``, ``rx_forge_lone_count``
+     - ``cover_switch_far``, ``cover_switch_unagreed``, ``rx_forge_early``
    * - ``irq_rx_switch_seen_cleared``
      - ``RX_SWITCH_SEEN`` is cleared by a write of one.
      - ``ctrl_irq``, ``regfile_unit``, ``rx_slip_pending``
@@ -523,7 +523,7 @@ cleared by a write of one while set. The points sit in ``plm_regfile``.
      - ``rx_slip_random``, ``rx_slip_pending``, ``rx_slip_word_edge``
    * - ``irq_rx_bad_block_cleared``
      - ``RX_BAD_BLOCK`` is cleared by a write of one.
-     - ``ctrl_irq``, ``regfile_unit``, ``cover_count_rules``
+     - ``cover_count_rules``, ``ctrl_irq``, ``regfile_unit``
    * - ``irq_cnt_saturated_set``
      - ``CNT_SATURATED`` is set while enabled.
      - ``regfile_unit``
@@ -598,4 +598,4 @@ These points are taken in a testbench module bound into ``plm_fec_top``.
      - ``ctrl_irq``, ``ctrl_reset_rx``, ``rx_soft_reset``
    * - ``apb_access_after_hard_reset``
      - An APB access completes at the first edge after ``rst_ni`` ends.
-     - ``tx_hard_reset``, ``cover_passes_walk``, ``cover_switch_far``
+     - ``cover_passes_walk``, ``cover_switch_far``, ``rx_gaps_boundary``
