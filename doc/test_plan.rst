@@ -68,7 +68,8 @@ in ``plm_regfile``.
        frame count starts at 0 after every reset and cannot be preset, so the first target
        beyond the wrap is accepted only after 64,513 frames, about 29 million cycles of top-
        level simulation. The receive side of a switch across the wrap is reached from lines that
-       the model writes (``rx_switch_across_wrap``).
+       the model writes (``rx_switch_across_wrap``), and the proof ``plm_tx_framer_switch``
+       covers the transmit side at a 5-bit frame count.
      - none
    * - ``tx_switch_at_in_commit_cycle``
      - A ``TX_SWITCH_AT`` write in a commit cycle is accepted against the frame after the one
@@ -438,12 +439,9 @@ block start is taken from the framer's count of line words to the next frame.
      - Shows
      - Tests
    * - ``rx_gap_at_boundary``
-     - The line has a gap just before or just after the line word that holds the start of a
-       block, while locked. No test reaches it as written. ``rx_gaps_boundary`` leaves gaps
-       within one word of every block start, but the framer counts words to the next frame
-       several line words behind the line, after its alignment search, so the point looks at the
-       wrong line word. It must be moved by that latency.
-     - none
+     - The framed word stream has a gap right after the last word of a block or right after its
+       first word, while locked.
+     - ``rx_gaps_boundary``
    * - ``rx_gap_in_pass``
      - The line has a gap while a pass runs.
      - ``rx_gaps_pass``, ``rx_t4_offset``
@@ -599,3 +597,9 @@ These points are taken in a testbench module bound into ``plm_fec_top``.
    * - ``apb_access_after_hard_reset``
      - An APB access completes at the first edge after ``rst_ni`` ends.
      - ``cover_passes_walk``, ``cover_switch_far``, ``rx_gaps_boundary``
+   * - ``apb_access_after_tx_reset``
+     - An APB access starts as the transmit soft reset ends and completes within two edges.
+     - ``ctrl_reset_tx``
+   * - ``apb_access_after_rx_reset``
+     - An APB access starts as the receive soft reset ends and completes within two edges.
+     - ``ctrl_reset_rx``

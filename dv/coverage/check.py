@@ -21,7 +21,8 @@ KNOWN = LISTS / "known_failures.txt"
 THRESHOLD = 90.0
 
 # Exclusion classes, and whether an excluded point may still be hit
-CLASSES = {"unreachable": False, "default": False, "elaboration": False, "assertion": True, "generated": True, "nocode": True, "tool": True}
+CLASSES = {"unreachable": False, "default": False, "elaboration": False, "assertion": True,
+           "generated": True, "nocode": True, "tool": True, "length": True}
 # Statement blocks count as lines, every other line-coverage point is an arm of a decision
 BLOCK = "block"
 

@@ -32,6 +32,12 @@ module plm_tb_cover_top (
   `PLM_COVER(rx_line_word_after_rx_reset, clk_i, rst_ni,
              rx_reset_i ##1 !rx_reset_i ##1 rx_line_valid_i)
 
+  // Count an access whose setup phase starts as the soft reset ends, the earliest one
+  `PLM_COVER(apb_access_after_tx_reset, clk_i, rst_ni,
+             tx_reset_i ##1 !tx_reset_i ##[0:2] apb_access_i)
+  `PLM_COVER(apb_access_after_rx_reset, clk_i, rst_ni,
+             rx_reset_i ##1 !rx_reset_i ##[0:2] apb_access_i)
+
 endmodule
 
 // RX_PASSES at the receive block boundary
@@ -85,8 +91,8 @@ module plm_tb_cover_core
     input logic                    clk_i,
     input logic                    rst_ni,
     input logic                    line_valid_i,
-    input logic                    framer_step_i,
-    input logic                    start_near_i,
+    input logic                    word_valid_i,
+    input logic [PLM_WORD_IDX_W-1:0] word_index_i,
     input logic                    pass_busy_i,
     input logic                    locked_i,
     input logic                    issue_i,
@@ -95,15 +101,18 @@ module plm_tb_cover_core
     input logic                    mixed_i
 );
 
-  // Remember a loss until the next lock
+  // Remember a loss until the next lock, and the index of the last framed word
   logic locked_q;
   logic lost_q;
+  logic [PLM_WORD_IDX_W-1:0] last_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       locked_q <= 1'b0;
       lost_q <= 1'b0;
+      last_index_q <= '0;
     end else begin
+      if (word_valid_i) last_index_q <= word_index_i;
       locked_q <= locked_i;
       if (locked_i) lost_q <= 1'b0;
       else if (locked_q) lost_q <= 1'b1;
@@ -111,8 +120,10 @@ module plm_tb_cover_core
   end
 
   `PLM_COVER(rx_relock, clk_i, rst_ni, lost_q && locked_i)
-  // The line word before or after the gap holds the start of the next block
-  `PLM_COVER(rx_gap_at_boundary, clk_i, rst_ni, start_near_i && !framer_step_i)
+  // Take the gap from the framed word stream, which trails the line by the framer's pipeline
+  `PLM_COVER(rx_gap_at_boundary, clk_i, rst_ni,
+             locked_i && !word_valid_i &&
+             (last_index_q == PLM_WORD_IDX_W'(PLM_WORDS - 1) || last_index_q == '0))
   `PLM_COVER(rx_gap_in_pass, clk_i, rst_ni, pass_busy_i && !line_valid_i)
 
   // Age 1 is the newest pair of the window, age 5 the oldest
@@ -200,8 +211,8 @@ bind plm_rx_core plm_tb_cover_core u_cover_core (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .line_valid_i (line_valid_i),
-    .framer_step_i(u_framer.step_q),
-    .start_near_i (u_framer.locked_q && u_framer.words_to_frame_q <= 1),
+    .word_valid_i (u_framer.word_o.valid),
+    .word_index_i (u_framer.word_o.index),
     .pass_busy_i  (pass_busy),
     .locked_i     (u_framer.locked_o),
     .issue_i      (u_decode.u_sched.issue),

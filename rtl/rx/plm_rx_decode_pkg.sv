@@ -116,20 +116,20 @@ package plm_rx_decode_pkg;
 
   // Row of a codeword within its store bank
   function automatic plm_store_row_t plm_store_row(logic [PLM_ROW_W-1:0] codeword);
-    return plm_store_row_t'(codeword >> PLM_BANK_W);
+    plm_store_row = plm_store_row_t'(codeword >> PLM_BANK_W);
   endfunction
 
   // Store bank of a codeword, its low five bits XOR its row
   // A plain codeword mod 32 would put every codeword that one line lane reaches into one bank,
   // because the line word and the row are both multiples of 32 bits.
   function automatic logic [PLM_BANK_W-1:0] plm_store_bank(logic [PLM_ROW_W-1:0] codeword);
-    return codeword[PLM_BANK_W-1:0] ^ PLM_BANK_W'(plm_store_row(codeword));
+    plm_store_bank = codeword[PLM_BANK_W-1:0] ^ PLM_BANK_W'(plm_store_row(codeword));
   endfunction
 
   // Codeword held at a bank and row
   function automatic logic [PLM_ROW_W-1:0] plm_store_codeword(logic [PLM_BANK_W-1:0] bank,
                                                              plm_store_row_t row);
-    return {row, bank ^ PLM_BANK_W'(row)};
+    plm_store_codeword = {row, bank ^ PLM_BANK_W'(row)};
   endfunction
 
   // Step around the pair ring by up to a full turn
@@ -206,12 +206,6 @@ package plm_rx_decode_pkg;
     syn_scale.s3 = gf_mul(factor.s3, base.s3);
     syn_scale.s5 = gf_mul(factor.s5, base.s5);
     syn_scale.s7 = gf_mul(factor.s7, base.s7);
-  endfunction
-
-  // Zero test under the code of a pair, T3 leaves S7 out
-  function automatic logic syn_nonzero(plm_syn_t value, plm_code_e code);
-    if (code == PLM_CODE_T4) return |value;
-    return |{value.s5, value.s3, value.s1};
   endfunction
 
 endpackage
