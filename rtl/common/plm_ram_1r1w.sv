@@ -2,6 +2,17 @@
 
 `include "plm_assert.svh"
 
+// Tile onto macros in the synthesis build with macros, and in simulation on request
+// A testbench that defines PLM_RAM_SIM_MACROS must list the strict macro models of
+// rtl/common/sim, which leave the read data unknown wherever the macros do not define it.
+`ifdef SYNTHESIS
+`ifdef PLM_RAM_MACROS
+`define PLM_RAM_TILED
+`endif
+`elsif PLM_RAM_SIM_MACROS
+`define PLM_RAM_TILED
+`endif
+
 module plm_ram_1r1w #(
     parameter int unsigned DEPTH = 128,
     parameter int unsigned WIDTH = 64,
@@ -18,19 +29,15 @@ module plm_ram_1r1w #(
     output logic [    WIDTH-1:0] read_data_o
 );
 
-  // Use macros only when the flow supplies their libraries
-  // Simulation and other synthesis reads, such as the elaboration check, have no macro
+  // Use macros only when the flow or the testbench supplies them
+  // Other simulation and synthesis reads, such as the elaboration check, have no macro
   // declarations and keep every array in flops. The macro lists are imported here only, because
   // the unit testbench file lists do not carry their package. A nonzero MACRO_DEPTH asks for
   // macros of exactly that shape, also for an array small enough for flops.
-`ifdef SYNTHESIS
-`ifdef PLM_RAM_MACROS
+`ifdef PLM_RAM_TILED
   import plm_ram_pkg::*;
 
   localparam bit UseMacros = MACRO_DEPTH != 0 || DEPTH * WIDTH > PLM_RAM_FLOP_BITS_MAX;
-`else
-  localparam bit UseMacros = 1'b0;
-`endif
 `else
   localparam bit UseMacros = 1'b0;
 `endif
@@ -52,8 +59,7 @@ module plm_ram_1r1w #(
     end
   end
 
-`ifdef SYNTHESIS
-`ifdef PLM_RAM_MACROS
+`ifdef PLM_RAM_TILED
   if (UseMacros) begin : g_macros
     localparam int unsigned ShapeKind = plm_ram_shape_kind(
         PLM_RAM_1R1W_MACROS, MACRO_DEPTH, MACRO_WIDTH
@@ -164,7 +170,6 @@ module plm_ram_1r1w #(
     assign read_data_o = read_data[read_row_q][WIDTH-1:0];
   end
 `endif
-`endif
 
   `PLM_ASSERT_INIT(DepthAboveOne, DEPTH > 1)
   `PLM_ASSERT_INIT(MacroShapeGiven, (MACRO_DEPTH == 0) == (MACRO_WIDTH == 0))
@@ -172,3 +177,5 @@ module plm_ram_1r1w #(
   `PLM_ASSERT(ReadAddrInRange, clk_i, 1'b1, read_en_i |-> 32'(read_addr_i) < DEPTH)
 
 endmodule
+
+`undef PLM_RAM_TILED

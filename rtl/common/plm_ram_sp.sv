@@ -2,6 +2,17 @@
 
 `include "plm_assert.svh"
 
+// Tile onto macros in the synthesis build with macros, and in simulation on request
+// A testbench that defines PLM_RAM_SIM_MACROS must list the strict macro models of
+// rtl/common/sim, which leave the read data unknown wherever the macros do not define it.
+`ifdef SYNTHESIS
+`ifdef PLM_RAM_MACROS
+`define PLM_RAM_TILED
+`endif
+`elsif PLM_RAM_SIM_MACROS
+`define PLM_RAM_TILED
+`endif
+
 module plm_ram_sp #(
     parameter int unsigned DEPTH = 256,
     parameter int unsigned WIDTH = 256,
@@ -15,18 +26,14 @@ module plm_ram_sp #(
     output logic [    WIDTH-1:0] read_data_o
 );
 
-  // Use macros only when the flow supplies their libraries
-  // Simulation and other synthesis reads, such as the elaboration check, have no macro
+  // Use macros only when the flow or the testbench supplies them
+  // Other simulation and synthesis reads, such as the elaboration check, have no macro
   // declarations and keep every array in flops. The macro lists are imported here only, because
   // the unit testbench file lists do not carry their package.
-`ifdef SYNTHESIS
-`ifdef PLM_RAM_MACROS
+`ifdef PLM_RAM_TILED
   import plm_ram_pkg::*;
 
   localparam bit UseMacros = DEPTH * WIDTH > PLM_RAM_FLOP_BITS_MAX;
-`else
-  localparam bit UseMacros = 1'b0;
-`endif
 `else
   localparam bit UseMacros = 1'b0;
 `endif
@@ -48,8 +55,7 @@ module plm_ram_sp #(
     end
   end
 
-`ifdef SYNTHESIS
-`ifdef PLM_RAM_MACROS
+`ifdef PLM_RAM_TILED
   if (UseMacros) begin : g_macros
     localparam int unsigned Kind = plm_ram_smallest_kind(PLM_RAM_SP_MACROS, DEPTH, WIDTH);
     localparam int unsigned TileDepth = PLM_RAM_SP_MACROS[Kind].depth;
@@ -154,9 +160,10 @@ module plm_ram_sp #(
     assign read_data_o = read_data[read_row_q][WIDTH-1:0];
   end
 `endif
-`endif
 
   `PLM_ASSERT_INIT(DepthAboveOne, DEPTH > 1)
   `PLM_ASSERT(AddrInRange, clk_i, 1'b1, enable_i |-> 32'(addr_i) < DEPTH)
 
 endmodule
+
+`undef PLM_RAM_TILED

@@ -1,22 +1,22 @@
-// Register file macro, 32 by 46
+// Macro fakeregfile_64x64, strict model
 
 `timescale 1ns / 1ps
 
-module fakeregfile_32x46 (
-    output wire [45:0] rdata_out,
-    input  wire [ 4:0] raddr_in,
+module fakeregfile_64x64 (
+    output wire [63:0] rdata_out,
+    input  wire [ 5:0] raddr_in,
     input  wire        ren_in,
     input  wire        rclk,
-    input  wire [ 4:0] waddr_in,
-    input  wire [45:0] wdata_in,
-    input  wire [45:0] wmask_in,
+    input  wire [ 5:0] waddr_in,
+    input  wire [63:0] wdata_in,
+    input  wire [63:0] wmask_in,
     input  wire        wen_in,
     input  wire        wclk
 );
-  plm_regfile_model #(
-      .DEPTH (32),
-      .WIDTH (46),
-      .ADDR_W(5)
+  plm_macro_1r1w_model #(
+      .DEPTH (64),
+      .WIDTH (64),
+      .ADDR_W(6)
   ) u_model (
       .rdata_out(rdata_out),
       .raddr_in (raddr_in),

@@ -1,8 +1,8 @@
-// Register file macro model
+// Strict register file macro model
 
 `timescale 1ns / 1ps
 
-module plm_regfile_model #(
+module plm_macro_1r1w_model #(
     parameter integer DEPTH  = 128,
     parameter integer WIDTH  = 64,
     parameter integer ADDR_W = 7
@@ -32,7 +32,17 @@ module plm_regfile_model #(
   integer unknown_controls = 0;
   integer index;
 
-  // Sample the inputs while the clocks are low
+`ifdef VERILATOR
+  always @* begin
+    raddr_q = raddr_in;
+    ren_q   = ren_in;
+    waddr_q = waddr_in;
+    wdata_q = wdata_in;
+    wmask_q = wmask_in;
+    wen_q   = wen_in;
+  end
+`else
+  // Sample the pins while the clocks are low
   // In a zero-delay netlist the flops that drive these pins change at the same edge as the
   // macro clock, so a block that read the pins at the edge would race them.
   always @* begin
@@ -50,32 +60,44 @@ module plm_regfile_model #(
       wen_q   = wen_in;
     end
   end
+`endif
 
   // Write the masked bits
+  // An unknown control spoils the addressed word, or every word when the address is unknown.
   always @(posedge wclk) begin
-    if (wen_q === 1'bx || wen_q === 1'bz || (wen_q === 1'b1 && ^waddr_q === 1'bx)) begin
-      unknown_controls = unknown_controls + 1;
-      for (index = 0; index < DEPTH; index = index + 1) memory[index] <= {WIDTH{1'bx}};
-    end else if (wen_q) begin
+    if (wen_q === 1'b1 && ^waddr_q !== 1'bx) begin
       writes = writes + 1;
       if (wmask_q !== {WIDTH{1'b1}}) partial_masks = partial_masks + 1;
       if (waddr_q < DEPTH) memory[waddr_q] <= (memory[waddr_q] & ~wmask_q) | (wdata_q & wmask_q);
-    end
-  end
-
-  // Read on request and hold the output otherwise
-  always @(posedge rclk) begin
-    if (ren_q === 1'bx || ren_q === 1'bz) begin
+    end else if (wen_q !== 1'b0) begin
       unknown_controls = unknown_controls + 1;
-      rdata_out <= {WIDTH{1'bx}};
-    end else if (ren_q) begin
-      reads = reads + 1;
-      if (wen_q === 1'b1 && raddr_q === waddr_q) collisions = collisions + 1;
-      rdata_out <= (^raddr_q === 1'bx || raddr_q >= DEPTH) ? {WIDTH{1'bx}} : memory[raddr_q];
+      if (^waddr_q === 1'bx) begin
+        for (index = 0; index < DEPTH; index = index + 1) memory[index] <= {WIDTH{1'bx}};
+      end else if (waddr_q < DEPTH) begin
+        memory[waddr_q] <= {WIDTH{1'bx}};
+      end
     end
   end
 
-  // Report the cases the assumed behaviour does not define
+  // Drive the word only in the cycle after a read
+  // A read of the address written at the same edge, and every cycle without a read, give an
+  // unknown word, because the macro defines neither.
+  always @(posedge rclk) begin
+    if (ren_q === 1'b1) begin
+      reads = reads + 1;
+      if (wen_q !== 1'b0 && (^raddr_q === 1'bx || ^waddr_q === 1'bx || raddr_q == waddr_q)) begin
+        collisions = collisions + 1;
+        rdata_out <= {WIDTH{1'bx}};
+      end else begin
+        rdata_out <= (^raddr_q === 1'bx || raddr_q >= DEPTH) ? {WIDTH{1'bx}} : memory[raddr_q];
+      end
+    end else begin
+      if (ren_q !== 1'b0) unknown_controls = unknown_controls + 1;
+      rdata_out <= {WIDTH{1'bx}};
+    end
+  end
+
+  // Report the reads that returned an unknown word for a collision, and unknown controls
   final begin
     if (collisions != 0 || partial_masks != 0 || unknown_controls != 0) begin
       $display("macro %m: %0d writes, %0d reads, %0d same-address reads and writes", writes, reads,

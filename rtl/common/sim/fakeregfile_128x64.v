@@ -1,4 +1,4 @@
-// Register file macro, 128 by 64
+// Macro fakeregfile_128x64, strict model
 
 `timescale 1ns / 1ps
 
@@ -13,7 +13,7 @@ module fakeregfile_128x64 (
     input  wire        wen_in,
     input  wire        wclk
 );
-  plm_regfile_model #(
+  plm_macro_1r1w_model #(
       .DEPTH (128),
       .WIDTH (64),
       .ADDR_W(7)
