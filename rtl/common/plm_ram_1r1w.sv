@@ -59,6 +59,18 @@ module plm_ram_1r1w #(
     end
   end
 
+  // Keep writing the behavioural array under the macros in simulation
+  // Testbenches read mem_q by hierarchical name as an image of the contents. Reads never use it.
+`ifndef SYNTHESIS
+  if (UseMacros) begin : g_image
+    always_ff @(posedge clk_i) begin
+      if (write_en_i) begin
+        mem_q[write_addr_i] <= write_data_i;
+      end
+    end
+  end
+`endif
+
 `ifdef PLM_RAM_TILED
   if (UseMacros) begin : g_macros
     localparam int unsigned ShapeKind = plm_ram_shape_kind(

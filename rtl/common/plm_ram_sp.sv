@@ -55,6 +55,18 @@ module plm_ram_sp #(
     end
   end
 
+  // Keep writing the behavioural array under the macros in simulation
+  // Testbenches read mem_q by hierarchical name as an image of the contents. Reads never use it.
+`ifndef SYNTHESIS
+  if (UseMacros) begin : g_image
+    always_ff @(posedge clk_i) begin
+      if (enable_i && write_i) begin
+        mem_q[addr_i] <= write_data_i;
+      end
+    end
+  end
+`endif
+
 `ifdef PLM_RAM_TILED
   if (UseMacros) begin : g_macros
     localparam int unsigned Kind = plm_ram_smallest_kind(PLM_RAM_SP_MACROS, DEPTH, WIDTH);
