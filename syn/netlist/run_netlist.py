@@ -288,8 +288,8 @@ def progress(line):
         "netlist:", "tx_framer:", "regfile:", "MISMATCH", "ERROR", "macro ", "FATAL"))
 
 
-def simulate(runtime, image, arguments, log, timeout, cwd):
-    code = run([runtime, "-n", image, *arguments], log, timeout, cwd, echo=progress)
+def simulate(runtime, image, arguments, log, timeout, cwd, echo=progress):
+    code = run([runtime, "-n", image, *arguments], log, timeout, cwd, echo=echo)
     return code, log.read_text(errors="replace")
 
 
@@ -306,7 +306,9 @@ def test_models(compiler, runtime, work, timeout):
                 HERE / "plm_macro_models_tb.sv", *models], folder / "compile.log", timeout, folder)
     if code != 0 or not image.is_file() or (folder / "compile.log").read_text().strip():
         stop(f"the macro model check did not compile, see {folder / 'compile.log'}")
-    code, text = simulate(runtime, image, [], folder / "sim.log", timeout, folder)
+    # Leave out the collision counts that the check provokes on purpose
+    code, text = simulate(runtime, image, [], folder / "sim.log", timeout, folder,
+                          echo=lambda line: progress(line) and not line.startswith("macro "))
     summary = re.search(r"macro models, (\d+) checks, (\d+) errors", text)
     if not summary:
         stop(f"the macro model check ended without a summary (code {code}), see "
@@ -660,6 +662,9 @@ def main():
         unit = {"vectors": "vectors", "models": "checks", "regfile": "checks",
                 "reads": "reads"}.get(name, "cycles")
         verdict = "passed" if passed else "FAILED"
+        if name == "main":
+            say(f"  main: no main test for {options.unit}, {verdict}")
+            continue
         say(f"  {name}: compared {compared} of {total} {unit}, {mismatches} mismatches, {verdict}")
     compared = sum(row[1] for row in rows)
     mismatches = sum(row[3] for row in rows)
