@@ -121,7 +121,7 @@ in `dv/lists/known_failures.txt` is reported but does not fail the run.
 | The block has not been laid out | The cut into pieces below 40,000 cells is described in `syn/README.rst`. No make target runs it yet, and no piece has been routed. `plm_syndrome_engine`, `plm_stair_encoder` and `plm_corr_router` must first be split into lane modules in the RTL. The placed banks meet setup and hold after their clock tree, but their hold repair added buffers on every input path (2,674 in `plm_wm_bank`, 1,463 in `plm_syn_bank`), because the port delays count from the ideal clock edge. The port delays of the pieces must carry the block's clock latency before the block is laid out |
 | The assembly of `plm_rx_core` and `plm_fec_top` drops the parameters of each part instance unchecked | Today the only one is `READ_LANES` of `u_window_mem`, equal to its default, so the figures hold. A different value would be assembled from the wrong netlist without a warning |
 | Four laid-out units have no netlist main test | `plm_syn_bank`, `plm_sched`, `plm_rx_ctrl` and `plm_deframer` pass only the reset check from X, so `make -C syn netlist` fails for them. They have no unit test of their own to reuse, and no main test with its own reference has been written. The register file's netlist test leaves out the counter saturation test (16.8 million cycles) unless asked. The strict macro models, which make read data unknown after a cycle without a read and on a register file read of the address written at the same edge, are used by every netlist test and by the `rx_core` and `top_rx` lists |
-| The netlists of the block, the receive core and the transmit path are not simulated | Scaled from the transmit framer's Icarus run, a short clean run in each code would take about 75 hours and 30 GB for `plm_fec_top` and 63 hours and 25 GB for `plm_rx_core`, beyond the machine's 24 GB, after 144 minutes of synthesis of the parts. The transmit path would take about 11 hours and has no Icarus testbench. Figures in `syn/netlist/README.rst` |
+| The netlists of the block, the receive core and the transmit path are not simulated | Scaled from the transmit framer's Icarus run (`make -C syn netlist UNIT=plm_tx_framer`, 0.24 million cell-cycles a second), a short clean run in each code would take about 75 hours and 30 GB for `plm_fec_top` and 63 hours and 25 GB for `plm_rx_core`, beyond the machine's 24 GB, after 144 minutes of synthesis of the parts. The transmit path would take about 11 hours and has no Icarus testbench. Figures in `syn/netlist/README.rst` |
 | The elab checks are shown at full size only for a loop | A loop planted across two deframer modules made `make elab` fail. Planted latch, undriven and multiply driven cases have not been run at full size, because those runs ran out of memory |
 | `make elab` takes about 5 minutes | In the two-core CI run it took 282 s and 321 CPU-seconds, with the two decoder widths read side by side (1,317 CPU-seconds before the decoders were split off). The top is read with the eight component decoders as black boxes, each decoder width (`TAG_W`) is read and checked on its own, and its port list takes the decoders' place in the whole-design checks. A decoder run also rejects any combinational path from an input to an output, so a loop cannot pass through a decoder, and every decoder input must be connected to a defined value. A planted open `enable_i` and a planted combinational `valid_o` each made the run fail on the decode loop |
 | The transmit frame count never reaches its wrap in a test | The count starts at 0 after every reset and a switch target is at most 1,023 frames ahead. The receive side is tested through the wrap with generated lines (`rx_wrap_switch`, `rx_wrap_switch_zero`) |
