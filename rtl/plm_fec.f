@@ -35,6 +35,7 @@ rtl/rx/plm_bch_dec.sv
 rtl/rx/plm_syn_bank.sv
 rtl/rx/plm_syn_store.sv
 rtl/rx/plm_sched.sv
+rtl/rx/plm_route_fifo.sv
 rtl/rx/plm_corr_router.sv
 rtl/rx/plm_rx_decode.sv
 rtl/top/plm_regfile.sv

@@ -28,7 +28,6 @@ module plm_corr_router
   localparam int unsigned CandidateW = $clog2(Candidates);
   localparam int unsigned IndexW = $clog2(PLM_T_MAX);
   localparam int unsigned Depth = PLM_ROUTER_FIFO_DEPTH;
-  localparam int unsigned PointerW = $clog2(Depth);
   localparam int unsigned K = PLM_ROUTE_K;
   localparam int unsigned FlipK = PLM_ROUTE_K;
 
@@ -241,7 +240,7 @@ module plm_corr_router
   logic b_valid_q;
   step_t step_q;
   step_t last_step_q;
-  logic [PLM_ROUTER_FIFO_W-1:0] fifo_count_q;
+  logic [PLM_ROUTER_FIFO_W-1:0] fifo_count;
   logic b_last;
   logic emit;
   logic b_free;
@@ -252,92 +251,25 @@ module plm_corr_router
   assign emit = b_valid_q && !hold_q;
   assign b_free = !b_valid_q || (b_last && !hold_q);
   assign a_free = !a_valid_q || b_free;
-  assign pop = fifo_count_q != '0 && a_free;
+  assign pop = fifo_count != '0 && a_free;
 
   // Input FIFO in a register file, never refused
-  // The scheduler issues a group only against a credit, and a credit comes back when a group
-  // leaves here, so a write always finds a free entry.
-  localparam int unsigned EntryW = $bits(entry_t);
-
-  logic [PointerW-1:0] write_pointer_q;
-  logic [PointerW-1:0] read_pointer_q;
-  logic [PointerW-1:0] read_pointer_d;
-  logic [  EntryW-1:0] read_data;
-
-  function automatic logic [PointerW-1:0] pointer_next(logic [PointerW-1:0] pointer);
-    return pointer == PointerW'(Depth - 1) ? '0 : pointer + 1'b1;
-  endfunction
-
-  assign read_pointer_d = pop ? pointer_next(read_pointer_q) : read_pointer_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_pointer_q <= '0;
-      read_pointer_q <= '0;
-      fifo_count_q <= '0;
-    end else begin
-      if (dec_valid_i) write_pointer_q <= pointer_next(write_pointer_q);
-      read_pointer_q <= read_pointer_d;
-      fifo_count_q   <= fifo_count_q + PLM_ROUTER_FIFO_W'(dec_valid_i) - PLM_ROUTER_FIFO_W'(pop);
-    end
-  end
-
-  assign credit_return_o = pop;
-
-  // Register each write, then keep it one more cycle
-  // The macro pins are driven from flops only, to avoid a hold race from the input port. The
-  // head is read one cycle ahead, from the pointer it will have, and a read returns the old word
-  // of an entry written in the same cycle. An entry that becomes the head within two cycles of
-  // its arrival is therefore taken from one of the two copies.
-  entry_t new_entry_q;
-  entry_t old_entry_q;
-  logic new_valid_q;
-  logic old_valid_q;
-  logic [PointerW-1:0] new_pointer_q;
-  logic [PointerW-1:0] old_pointer_q;
   entry_t head;
 
-  always_ff @(posedge clk_i) begin
-    new_entry_q <= entry_in;
-    old_entry_q <= new_entry_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      new_valid_q   <= 1'b0;
-      old_valid_q   <= 1'b0;
-      new_pointer_q <= '0;
-      old_pointer_q <= '0;
-    end else begin
-      new_valid_q   <= dec_valid_i;
-      old_valid_q   <= new_valid_q;
-      new_pointer_q <= write_pointer_q;
-      old_pointer_q <= new_pointer_q;
-    end
-  end
-
-  plm_ram_1r1w #(
+  plm_route_fifo #(
       .DEPTH(Depth),
-      .WIDTH(EntryW)
-  ) u_fifo (
-      .clk_i       (clk_i),
-      .write_en_i  (new_valid_q),
-      .write_addr_i(new_pointer_q),
-      .write_data_i(new_entry_q),
-      .read_en_i   (1'b1),
-      .read_addr_i (read_pointer_d),
-      .read_data_o (read_data)
+      .WIDTH($bits(entry_t))
+  ) u_route_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (dec_valid_i),
+      .push_data_i(entry_in),
+      .pop_i      (pop),
+      .count_o    (fifo_count),
+      .head_o     (head)
   );
 
-  always_comb begin
-    if (new_valid_q && new_pointer_q == read_pointer_q) begin
-      head = new_entry_q;
-    end else if (old_valid_q && old_pointer_q == read_pointer_q) begin
-      head = old_entry_q;
-    end else begin
-      head = entry_t'(read_data);
-    end
-  end
+  assign credit_return_o = pop;
 
   // Stage A: derive the candidates and compare positions
   // Updates of one store entry name one position, because the bank count divides 480 and the
@@ -793,23 +725,6 @@ module plm_corr_router
     end
   end
 
-  // Keep the group fields in a plain FIFO beside the register file and its bypass
-  info_t plain_info_q[Depth];
-  logic [PLM_ROUTER_FIFO_W:0] pointer_span;
-
-  always_ff @(posedge clk_i) begin
-    if (dec_valid_i) plain_info_q[write_pointer_q] <= entry_in.info;
-  end
-
-  assign pointer_span = (PLM_ROUTER_FIFO_W + 1)'(write_pointer_q) +
-      (read_pointer_q > write_pointer_q ? (PLM_ROUTER_FIFO_W + 1)'(Depth) : '0) -
-      (PLM_ROUTER_FIFO_W + 1)'(read_pointer_q);
-
-  `PLM_PROVE(FifoHeadInOrder, clk_i, rst_ni,
-             fifo_count_q == '0 || head.info == plain_info_q[read_pointer_q])
-  `PLM_PROVE(FifoPointersMatchCount, clk_i, rst_ni,
-             32'(pointer_span) == (32'(fifo_count_q) == Depth ? 0 : 32'(fifo_count_q)))
-
   for (genvar bank = 0; bank < PLM_STORE_BANKS; bank++) begin : g_upd_mark
     `PLM_ASSERT(UpdWithinMark, clk_i, rst_ni, upd_since[bank] <= PLM_STORE_ROOM_MARK)
   end
@@ -825,14 +740,13 @@ module plm_corr_router
   end
 `endif
 
-  `PLM_PROVE(FifoNeverFull, clk_i, rst_ni, !dec_valid_i || fifo_count_q < PLM_ROUTER_FIFO_W'(Depth))
   `PLM_ASSERT(T3FourthEmpty, clk_i, rst_ni, dec_valid_i |-> t3_fourth == '0)
   `PLM_ASSERT(PositionsFromFirst, clk_i, rst_ni, dec_valid_i |-> count_differs == '0)
   `PLM_ASSERT(LanePositionsDiffer, clk_i, rst_ni, dec_valid_i |-> lane_repeats == '0)
   `PLM_ASSERT(StepInRange, clk_i, rst_ni, b_valid_q |-> step_q <= last_step_q)
   `PLM_ASSERT(
       BacklogCountsStages, clk_i, rst_ni,
-      backlog_q == fifo_count_q + PLM_ROUTER_FIFO_W'(a_valid_q) + PLM_ROUTER_FIFO_W'(b_valid_q))
+      backlog_q == fifo_count + PLM_ROUTER_FIFO_W'(a_valid_q) + PLM_ROUTER_FIFO_W'(b_valid_q))
   `PLM_ASSERT_INIT(BankOfEitherPart, PLM_N % PLM_STORE_BANKS == 0)
   `PLM_ASSERT_INIT(GroupInOneHalf, PLM_HALF_BITS % PLM_NDEC == 0)
   `PLM_ASSERT_INIT(PartsInOtherSlots, PLM_PAIR_SLOTS > 2)

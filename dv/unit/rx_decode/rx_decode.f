@@ -13,6 +13,7 @@ rtl/rx/plm_bch_dec.sv
 rtl/rx/plm_syn_bank.sv
 rtl/rx/plm_syn_store.sv
 rtl/rx/plm_sched.sv
+rtl/rx/plm_route_fifo.sv
 rtl/rx/plm_corr_router.sv
 rtl/rx/plm_rx_decode.sv
 dv/unit/rx_decode/plm_rx_decode_tb.sv
