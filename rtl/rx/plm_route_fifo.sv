@@ -15,10 +15,10 @@ module plm_route_fifo
     input  logic              clk_i,
     input  logic              rst_ni,
     input  logic              push_i,
-    input  logic [WIDTH-1:0]  push_data_i,
+    input  logic [ WIDTH-1:0] push_data_i,
     input  logic              pop_i,
     output logic [CountW-1:0] count_o,
-    output logic [WIDTH-1:0]  head_o
+    output logic [ WIDTH-1:0] head_o
 );
 
   // Register file, never refused
