@@ -142,10 +142,17 @@ Induction proofs hold there too, and the depth is the induction length.
 | Receive loss: lock falls exactly at the fourth bad frame in a row and at no other time, and a lock starts only on a completed run | 3-word frames, any line gaps, alignment search cut out | proved | induction, 12 | `plm_rx_framer_loss` |
 | Receive hunt: no run register, address or read data changes between valid line words | 3-word frames, any line gaps | proved | induction, 4 | `plm_rx_framer_gaps` |
 | Receive framer reaches lock, loss and relock, on a line without gaps, which the proofs with gaps only widen | 3-word frames, a valid line word every cycle | covered | 34 | `plm_rx_framer_reach` |
+| Router input FIFO with the scheduler's credits: a freely chosen group leaves at its turn with its payload, and no other group carries its mark, so no group is lost, duplicated or reordered. The scheduler's credits, the groups on their way from issue and the FIFO entries always add up to the credit total, and no group arrives at a full FIFO. The real `plm_sched` issues, the groups reach the FIFO two cycles later, and the router side pops with any stalls | depth 4, 3-bit entries, 4 credits, 8 groups a pair, 68-word blocks | proved | unbounded (abc pdr) | `plm_route_fifo_credits` |
+| Router input FIFO fills, pops while full, and pops a followed group after it was full | as above | covered | 30 | `plm_route_fifo_reach` |
 
 With the alignment search cut out, its lanes are free inputs. The harness
 keeps only what the search guarantees: no hit at the first step after reset
 and a hit only at an offset of the lane's own span.
+
+In the router FIFO proof a pair holds more groups than the FIFO has entries,
+because the scheduler starts a pair only on an empty loop. With fewer groups
+that interlock alone would keep the FIFO from filling, and a credit count
+larger than the depth would still pass.
 
 ## Known issues
 
