@@ -469,3 +469,53 @@ with one bank.
      - ``rx_decode_noisy_lane``, ``rx_decode_noisy_lane_t3`` (no skipped
        group and no late pass), ``rx_decode_bank_patterns``, the initial
        checks of ``plm_syn_store`` in every test that builds it
+
+Proofs and coverage
+-------------------
+
+The proofs of ``make formal`` and the coverage check of ``make coverage``
+found the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - At a frame count narrower than 16 bits, ``TX_STATUS.frames_to_go``
+       subtracted the frame count from the target at 11 bits, so a pending
+       switch across the count wrap read the wrong number of frames. The
+       shipped 16-bit count was not affected.
+     - minor
+     - The difference is taken at the width of the frame count.
+     - ``plm_tx_framer_switch`` at a 5-bit frame count
+   * - F2
+     - Router stall cycles late in a pass eat into the issue deadline. With a
+       deadline margin of m cycles, m or more stall cycles after the last
+       issue make the pass end after the next boundary, so the next pass
+       starts late.
+     - minor
+     - None. The deadline is a target by design, and a late pass is counted in
+       ``RX_CNT_LATE_PASSES``. At the target rates the long runs end every
+       pass by cycle 406 of 450.
+     - ``plm_sched_interlock`` (proved with one stall cycle a pass at a margin
+       of 2, fails with two), ``rx_long_t3``, ``rx_long_t4``
+   * - F3
+     - The proof macros expanded to nothing under ``read_slang``, which
+       defines ``SYNTHESIS`` on every read, so a proof would have passed with
+       no property in it.
+     - serious
+     - ``FORMAL`` is tested before ``SYNTHESIS`` in the assertion macros, the
+       proof scripts undefine ``SYNTHESIS``, and the proof runner fails a
+       proof whose model holds no assertion.
+     - every proof of ``make formal``
+   * - F4
+     - The decode package held a zero test under the pair's code that no unit
+       called, so its lines could never be covered.
+     - minor
+     - The function was removed.
+     - ``make coverage``

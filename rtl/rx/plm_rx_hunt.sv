@@ -64,7 +64,24 @@ module plm_rx_hunt
       .read_data_o (read_data)
   );
 
-  assign read_entries = run_entries_t'(read_data);
+  // Hold the read word across line gaps
+  // The macro output is only defined in the cycle after a read, and the next step may come
+  // several cycles later, so the word is kept in a register of its own.
+  logic read_done_q;
+  logic [EntryW-1:0] read_hold_q;
+  logic [EntryW-1:0] read_word;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) read_done_q <= 1'b0;
+    else read_done_q <= step_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_done_q) read_hold_q <= read_data;
+  end
+
+  assign read_word = read_done_q ? read_data : read_hold_q;
+  assign read_entries = run_entries_t'(read_word);
 
   // Extend each run by the same offset one frame later
   run_entries_t runs_d;
@@ -227,14 +244,14 @@ module plm_rx_hunt
     past_write_addr_q <= write_addr_q;
     past_filled_q     <= filled_q;
     past_read_valid_q <= read_valid_q;
-    past_read_data_q  <= read_data;
+    past_read_data_q  <= read_word;
     past_runs_q       <= runs_q;
     past_lock_lanes_q <= lock_lanes_q;
   end
 
   `PLM_PROVE(
       HoldBetweenSteps, clk_i, rst_ni,
-      !past_valid_q || past_step_q || (read_addr_q == past_read_addr_q && run_addr_q == past_run_addr_q && write_addr_q == past_write_addr_q && filled_q == past_filled_q && read_valid_q == past_read_valid_q && read_data == past_read_data_q && runs_q == past_runs_q && lock_lanes_q == past_lock_lanes_q))
+      !past_valid_q || past_step_q || (read_addr_q == past_read_addr_q && run_addr_q == past_run_addr_q && write_addr_q == past_write_addr_q && filled_q == past_filled_q && read_valid_q == past_read_valid_q && read_word == past_read_data_q && runs_q == past_runs_q && lock_lanes_q == past_lock_lanes_q))
 `endif
 
 endmodule

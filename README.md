@@ -50,13 +50,14 @@ software is [sw/include/plm_fec_regs.h](sw/include/plm_fec_regs.h).
 
 ## Using it
 
-You need Verilator 5, slang, Yosys with `read_slang`, eqy (the mutant run
-proves one mutant equivalent with it), and Python 3 with NumPy and galois
-(`make setup` installs the Python packages). CI runs `bash .ci/run`, which
-installs the Python packages, Verilator, Yosys and make from Debian where they
-are missing, and ccache, which only saves time. It stops with a failure when
-slang or eqy is missing, because Debian has neither. It then calls the test
-command below.
+You need Verilator 5 with `verilator_coverage`, slang, Yosys with
+`read_slang` and `yosys-abc`, SymbiYosys (`sby`) with Yices (`make formal`),
+eqy (the mutant run proves one mutant equivalent with it), and Python 3 with
+NumPy and galois (`make setup` installs the Python packages). CI runs
+`bash .ci/run`, which installs the Python packages, Verilator, Yosys and make
+from Debian where they are missing, and ccache, which only saves time. It stops
+with a failure when slang, eqy, sby or Yices is missing, because Debian has
+none of them. It then calls the test command below.
 
 | Command | What it does |
 |---|---|
@@ -214,10 +215,13 @@ The units are proved at small sizes. Their depths, frame lengths and count
 widths are parameters whose defaults are the shipped values, so only the full
 size ships. Each property sits in the unit as a `PLM_PROVE` line, so every
 simulation checks it as well, and the harness in `formal/` adds the
-environment assumptions. Every proof has a cover run on the same harness that
-reaches the events it is about, which shows that its assumptions leave real
-traffic. Unbounded proofs hold in every reachable state of the small unit.
-Induction proofs hold there too, and the depth is the induction length.
+environment assumptions. The proofs of the transmit path, the register file,
+the receive framer and the router input FIFO each have a cover run on the same
+harness that reaches the events they are about, which shows that their
+assumptions leave real traffic. The proofs of the flip FIFO, the store bank and
+the scheduler have none. Unbounded proofs hold in every reachable state of the
+small unit. Induction proofs hold there too, and the depth is the induction
+length. A bounded proof holds for the stated number of steps from reset only.
 
 | Property | Size | Result | Depth | Proof in `make formal` |
 |---|---|---|---|---|
@@ -233,6 +237,10 @@ Induction proofs hold there too, and the depth is the induction length.
 | Receive framer reaches lock, loss and relock, on a line without gaps, which the proofs with gaps only widen | 3-word frames, a valid line word every cycle | covered | 34 | `plm_rx_framer_reach` |
 | Router input FIFO with the scheduler's credits: a freely chosen group leaves at its turn with its payload, and no other group carries its mark, so no group is lost, duplicated or reordered. The scheduler's credits, the groups on their way from issue and the FIFO entries always add up to the credit total, and no group arrives at a full FIFO. The real `plm_sched` issues, the groups reach the FIFO two cycles later, and the router side pops with any stalls | depth 4, 3-bit entries, 4 credits, 8 groups a pair, 68-word blocks | proved | unbounded (abc pdr) | `plm_route_fifo_credits` |
 | Router input FIFO fills, pops while full, and pops a followed group after it was full | as above | covered | 30 | `plm_route_fifo_reach` |
+| Window-memory flip FIFO: the head and every queued entry equal those of a plain FIFO of the same pushes, so no flip is lost, doubled or reordered. The count never passes the depth under the room protocol, and the room flag and pointers agree with the count | depth 8, fold 2, 2 write ports, 2 cycles in flight, room mark 4, 2-bit entries | proved | induction, 4 | `plm_wm_flip_queue_order` |
+| Window-memory bank fold: no two open read-modify-writes name one half-row, the pop takes only valid head entries, the operation ring and capture order hold, the slot counts equal the contents, and an arrival never meets a queued or open flip of its half-row | FIFO depth 8, fold 2, 2 write ports, 2 cycles in flight, room mark 4, flips to four half-rows | bounded, passed | 6 | `plm_wm_flip_queue_fold` |
+| Store bank: the update FIFO equals a plain FIFO and never overflows under the room protocol, the fill count matches the valid flags, the slot counts equal the contents, and a plain write-back is made only with nothing pending for its entry (one freely chosen key) | FIFO depth 8, 2 writes a cycle, 2 cycles in flight, room mark 4, four keys, 2-bit values | bounded, passed | 5 | `plm_syn_bank_updates` |
+| Scheduler: no read of pair j+1 before every group of pair j has left the router, the same between passes, the credits and the groups in flight add up to the credit total, nothing is in flight at the next boundary when it comes one cycle early, and no pass is late | 40-word blocks, 2 groups a pair, issue to retire 2, deadline margin 2, 4 credits, at most one router stall cycle a pass | proved | unbounded (abc pdr) | `plm_sched_interlock` |
 
 With the alignment search cut out, its lanes are free inputs. The harness
 keeps only what the search guarantees: no hit at the first step after reset
@@ -255,8 +263,7 @@ larger than the depth would still pass.
 | The netlists of the block, the receive core and the transmit path are not simulated | Scaled from the transmit framer's Icarus run (`make -C syn netlist UNIT=plm_tx_framer`, 0.24 million cell-cycles a second), a short clean run in each code would take about 75 hours and 30 GB for `plm_fec_top` and 63 hours and 25 GB for `plm_rx_core`, beyond the machine's 24 GB, after 144 minutes of synthesis of the parts. The transmit path would take about 11 hours and has no Icarus testbench. Figures in `syn/netlist/README.rst` |
 | The elab checks are shown at full size only for a loop | A loop planted across two deframer modules made `make elab` fail. Planted latch, undriven and multiply driven cases have not been run at full size, because those runs ran out of memory |
 | `make elab` takes about 5 minutes | In the two-core CI run it took 282 s and 321 CPU-seconds, with the two decoder widths read side by side (1,317 CPU-seconds before the decoders were split off). The top is read with the eight component decoders as black boxes, each decoder width (`TAG_W`) is read and checked on its own, and its port list takes the decoders' place in the whole-design checks. A decoder run also rejects any combinational path from an input to an output, so a loop cannot pass through a decoder, and every decoder input must be connected to a defined value. A planted open `enable_i` and a planted combinational `valid_o` each made the run fail on the decode loop |
-| The transmit frame count never reaches its wrap in a test | The count starts at 0 after every reset and a switch target is at most 1,023 frames ahead. The receive side is tested through the wrap with generated lines (`rx_wrap_switch`, `rx_wrap_switch_zero`) |
-| Formal targets are not in CI | They follow now that every feature runs at the top level |
+| The transmit frame count never reaches its wrap in a test | The count starts at 0 after every reset and a switch target is at most 1,023 frames ahead. The receive side is tested through the wrap with generated lines (`rx_wrap_switch`, `rx_wrap_switch_zero`). The transmit side of a switch across the wrap is proved at a 5-bit frame count (`plm_tx_framer_switch`, `make formal`), and its cover point `tx_switch_across_wrap` is excluded with this reason |
 | Verilator 5.052 counts no hit for a statement that returns from a function | A function whose arms return shows them missed while they run, so `decode_address` of `plm_regfile` is excluded with this reason. Functions written with assignments are counted. Package functions that the RTL calls, such as `gf_mul` in `plm_gf_pkg`, carry no line points at all, so their coverage is not measured |
 | Coverage does not see code that elaboration removes | Generate arms that no build selects and functions that run only at elaboration have no points or are excluded, so a parameter value that no build uses is not reported as missed |
 | `.ci/run` with coverage has not been timed | A top-level simulation with coverage takes about 2.4 times the CPU time it took without, and the top-level tests are most of the test time, so the two-core run may come near its 60-minute limit |
@@ -270,3 +277,8 @@ larger than the depth would still pass.
 | The decoder's unit test takes more than a minute on first run | Vector generation with galois and the Verilator build dominate |
 | The proofs cannot run the whole block at a small size | The block side (480) and the field (GF(2^10)) are package constants, not parameters, so the frame, the codec and the decode loop keep their full size. Only the control units whose depths, frame lengths and count widths are parameters are proved, at small sizes (see [Proofs](#proofs)) |
 | The receive lock proof assumes a valid line word in every cycle | With gaps its induction did not close within 600 s, neither with one-cycle gaps at length 24 nor with abc pdr. `plm_rx_framer_gaps` proves that no hunt register changes between valid words, so a gap only delays the runs, and the loss proof allows any gaps |
+| The fold and store bank proofs are bounded | `plm_wm_flip_queue_fold` holds for 6 steps and `plm_syn_bank_updates` for 5 (`make formal`). Their induction did not close within five minutes with yices, bitwuzla or abc pdr, and a store depth of 6 did not finish in 200 s. A fault planted in the store's merged flag fails only at step 5 |
+| The flip FIFO, store bank and scheduler proofs have no cover run | Nothing shows that their assumptions leave real traffic, as the cover runs of the other proofs do |
+| Some proof properties live only in the proof harnesses | The transmit FIFO's data scoreboard, the properties that span the register file and the transmitter, and the router FIFO's followed group need a freely chosen value or a second unit, so no simulation checks them. The store bank proof assumes that arrivals and write-backs reach the bank, through its internals |
+| The router FIFO proof models the router side | The FIFO pops on a free input, and the scheduler's backlog input is the FIFO count only, so its deadline sees fewer groups than behind the real router's two stages. The order, credit and overflow properties do not depend on the deadline |
+| The receive lock and loss proofs cut the alignment search out | Its lanes are free inputs, limited to what the search guarantees (no hit at the first step, a hit only in the lane's own span), and nothing proves those limits against `plm_rx_align` |
