@@ -8,7 +8,7 @@ BUILD     := build
 # Units not yet instantiated in the top, linted on their own
 LINT_UNITS :=
 
-.PHONY: all setup lint elab test test-long ci model synth clean
+.PHONY: all setup lint elab test test-long ci model synth pnr clean
 
 all: ci
 
@@ -80,6 +80,10 @@ ci:
 # Synthesize the units on ASAP7, UNIT=<name> for one
 synth:
 	$(MAKE) --no-print-directory -C syn synth UNIT="$(UNIT)"
+
+# Place and route one unit on ASAP7, UNIT=<name>
+pnr:
+	$(MAKE) --no-print-directory -C syn pnr UNIT="$(UNIT)"
 
 model:
 	bash model/run.sh

@@ -20,7 +20,7 @@ HEADER := unit                 stage     cells   flops macros   area_um2    WNS_
 # Run one flow at a time
 .NOTPARALLEL:
 
-.PHONY: synth layout clean check-flow
+.PHONY: synth layout pnr clean check-flow
 
 check-flow:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -106,6 +106,19 @@ layout: check-flow
 	done
 	@echo "$(HEADER)"
 	@cat $(SUMMARY)/$(UNIT).place $(SUMMARY)/$(UNIT).cts
+
+# Place and route one unit through the final report, then read its reports
+# GNU time keeps the peak memory of the largest flow process, which is the figure the
+# table gives.
+pnr: check-flow
+	@test -n "$(UNIT)" || { echo "pnr: name one UNIT"; exit 1; }
+	@test -x /usr/bin/time || { echo "pnr: /usr/bin/time is missing"; exit 1; }
+	@mkdir -p $(SUMMARY)
+	@echo "pnr: $(UNIT) synthesis to final report, log in build/syn/$(UNIT).$(VARIANT).pnr.log"
+	@/usr/bin/time -v -o $(WORK)/$(UNIT).$(VARIANT).pnr.time $(FLOW) UNIT=$(UNIT) finish \
+	  > $(WORK)/$(UNIT).$(VARIANT).pnr.log 2>&1 || \
+	  { echo "pnr: $(UNIT) FAILED, see build/syn/$(UNIT).$(VARIANT).pnr.log"; exit 1; }
+	@python3 $(ROOT)/syn/pnr_report.py --work $(WORK) --variant $(VARIANT) $(UNIT)
 
 # Simulate the synthesis netlist of one unit against its reference model
 .PHONY: netlist

@@ -5,8 +5,18 @@ set clk_period 2220
 set clk_port [get_ports clk_i]
 create_clock -name clk_i -period $clk_period $clk_port
 
+# Time the ports against the clock of the neighbouring units
+# A neighbouring flop sits behind the block's clock tree, not at the ideal edge, so the ports
+# are timed against a virtual clock whose source latency is that insertion delay. Without it
+# hold repair pads every input path by the unit's own insertion delay. The value is the
+# smallest insertion delay of a laid-out unit at BC, where hold binds. A latency without
+# -source would be dropped once the clocks are propagated.
+set block_clock_latency 130
+create_clock -name clk_block -period $clk_period
+set_clock_latency -source $block_clock_latency [get_clocks clk_block]
+
 # Reserve margin for clock jitter
-set_clock_uncertainty -setup 40 [get_clocks clk_i]
+set_clock_uncertainty -setup 40 [all_clocks]
 
 # Budget the unit boundary
 # A neighbouring unit launches an input from its own flop and may need 30 % of the cycle to
@@ -23,10 +33,10 @@ set output_min_delay -10
 
 # Apply the port delays
 set data_inputs [delete_from_list [all_inputs] $clk_port]
-set_input_delay -max $io_max_delay -clock clk_i $data_inputs
-set_input_delay -min $input_min_delay -clock clk_i $data_inputs
-set_output_delay -max $io_max_delay -clock clk_i [all_outputs]
-set_output_delay -min $output_min_delay -clock clk_i [all_outputs]
+set_input_delay -max $io_max_delay -clock clk_block $data_inputs
+set_input_delay -min $input_min_delay -clock clk_block $data_inputs
+set_output_delay -max $io_max_delay -clock clk_block [all_outputs]
+set_output_delay -min $output_min_delay -clock clk_block [all_outputs]
 
 # Drive and load the ports like a neighbouring unit
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
