@@ -79,6 +79,8 @@ synth: check-flow
 # A part is refused when a source of its own modules, a package or an include
 # file differs from the stamp taken when its netlist was built, because the
 # assembled unit would then mix two versions of the design.
+# syn/units/plm_glue_parts.tcl then refuses a part instance whose parameters
+# differ from the defaults the part was built with.
 .PHONY: glue
 glue: check-flow
 	@test -n "$(UNIT)" || { echo "glue: name one UNIT"; exit 1; }
@@ -86,6 +88,9 @@ glue: check-flow
 	@test -n "$(SOURCES)" || { echo "glue: name the stamp of the current RTL in SOURCES"; exit 1; }
 	@for part in $(PARTS); do \
 	  $(STAMP) check $(WORK) $$part $(SOURCES) || exit 1; \
+	  if grep -q '^[^#]*VERILOG_TOP_PARAMS' $(ROOT)/syn/units/$$part.mk 2>/dev/null; then \
+	    echo "glue: $$part is built with top parameters, which the glue cannot compare"; exit 1; \
+	  fi; \
 	done
 	@$(FLOW) UNIT=$(UNIT) FLOW_VARIANT=glue clean_synth
 	@$(FLOW) UNIT=$(UNIT) FLOW_VARIANT=glue $(WORK)/results/asap7/$(UNIT)/glue/1_2_yosys.v
