@@ -119,10 +119,16 @@ pnr: check-flow
 	@test -n "$(UNIT)" || { echo "pnr: name one UNIT"; exit 1; }
 	@test -x /usr/bin/time || { echo "pnr: /usr/bin/time is missing"; exit 1; }
 	@mkdir -p $(SUMMARY)
-	@echo "pnr: $(UNIT) synthesis to final report, log in build/syn/$(UNIT).$(VARIANT).pnr.log"
+	@git -C $(ROOT) describe --always --dirty > $(WORK)/$(UNIT).$(VARIANT).pnr.commit
+	@echo "pnr: $(UNIT) synthesis to final report on $$(cat $(WORK)/$(UNIT).$(VARIANT).pnr.commit)"
 	@/usr/bin/time -v -o $(WORK)/$(UNIT).$(VARIANT).pnr.time $(FLOW) UNIT=$(UNIT) finish \
 	  > $(WORK)/$(UNIT).$(VARIANT).pnr.log 2>&1 || \
 	  { echo "pnr: $(UNIT) FAILED, see build/syn/$(UNIT).$(VARIANT).pnr.log"; exit 1; }
+	@echo "pnr: $(UNIT) timing of the routed layout at both corners"
+	@PLM_STAGE=final PLM_SUMMARY=$(SUMMARY)/$(UNIT).final $(FLOW) UNIT=$(UNIT) run \
+	  RUN_SCRIPT=$(ROOT)/syn/report_timing.tcl RUN_LOG_NAME_STEM=plm_timing_final \
+	  >> $(WORK)/$(UNIT).$(VARIANT).pnr.log 2>&1 || \
+	  { echo "pnr: $(UNIT) timing FAILED, see build/syn/$(UNIT).$(VARIANT).pnr.log"; exit 1; }
 	@python3 $(ROOT)/syn/pnr_report.py --work $(WORK) --variant $(VARIANT) $(UNIT)
 
 # Simulate the synthesis netlist of one unit against its reference model

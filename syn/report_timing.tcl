@@ -7,7 +7,8 @@ set unit $::env(DESIGN_NAME)
 set stage_files [dict create \
   synth {1_synth.odb 1_synth.sdc} \
   place {3_place.odb 3_place.sdc} \
-  cts {4_cts.odb 4_cts.sdc}]
+  cts {4_cts.odb 4_cts.sdc} \
+  final {6_final.odb 6_final.sdc}]
 if {![dict exists $stage_files $stage]} {
   error "unknown stage $stage, expected one of [dict keys $stage_files]"
 }
@@ -17,8 +18,15 @@ load_design $design_file $sdc_file
 # Time data pins only before placement
 # The reset net is still unbuffered after synthesis, so recovery and removal checks would only
 # report its slew. They are checked from placement on.
+# Time the final layout with the parasitics the flow extracted from its wires
 if {$stage eq "synth"} {
   sta::set_recovery_removal_checks_enabled 0
+} elseif {$stage eq "final"} {
+  set spef_file $::env(RESULTS_DIR)/6_final.spef
+  if {![file exists $spef_file]} {
+    error "no extracted parasitics $spef_file"
+  }
+  read_spef $spef_file
 } else {
   estimate_parasitics -placement
 }
@@ -136,6 +144,68 @@ close $out
 report_checks -path_delay max -corner WC -group_path_count 3 -endpoint_path_count 1 \
   -fields {slew cap fanout} -digits 1 > $::env(REPORTS_DIR)/plm_paths_$stage.txt
 report_checks -path_delay min -corner BC -digits 1 >> $::env(REPORTS_DIR)/plm_paths_$stage.txt
+
+# Check the routed layout at both corners
+# Each check is summed over its failing endpoints, one path each. A net is
+# unrouted when it connects two or more pins and has no wire.
+proc corner_check {delay corner} {
+  set worst [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 \
+    -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $worst] == 0} {
+    error "no constrained $delay paths at $corner"
+  }
+  set worst_slack [get_property [lindex $worst 0] slack]
+  set failing [find_timing_paths -path_delay $delay -corner $corner -slack_max 0 \
+    -group_path_count 1000000 -endpoint_path_count 1]
+  set total 0.0
+  foreach path_end $failing {
+    set total [expr {$total + [get_property $path_end slack]}]
+  }
+  return [format "%.1f ps, total %.1f ps, %d endpoints" $worst_slack $total [llength $failing]]
+}
+
+proc clock_latency {corner} {
+  sta::redirect_string_begin
+  report_clock_latency -clocks [get_clocks clk_i] -scenes $corner
+  set text [sta::redirect_string_end]
+  if {![regexp {\n\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency\n} $text -> early late]} {
+    error "cannot read the clock latency at $corner from:\n$text"
+  }
+  return [format "%.1f to %.1f ps" $early $late]
+}
+
+if {$stage eq "final"} {
+  set core [$block getCoreArea]
+  set core_area [expr {double([$core dx]) * [$core dy] / ($dbu * $dbu)}]
+  set unrouted 0
+  set hold_buffers 0
+  foreach net [$block getNets] {
+    if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+      continue
+    }
+    set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+    if {$pins >= 2 && [$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+  foreach inst [$block getInsts] {
+    if {[string match "hold*" [$inst getName]]} {
+      incr hold_buffers
+    }
+  }
+  set out [open $report_file a]
+  puts $out "\nfinal checks"
+  puts $out [format "utilization %.1f %%, core area %.1f um2" [expr {100.0 * $area / $core_area}] \
+    $core_area]
+  foreach corner {WC BC} {
+    puts $out "setup $corner [corner_check max $corner]"
+    puts $out "hold $corner [corner_check min $corner]"
+    puts $out "clock latency $corner [clock_latency $corner]"
+  }
+  puts $out "unrouted nets $unrouted"
+  puts $out "hold buffers $hold_buffers"
+  close $out
+}
 
 # Write the summary row
 set row [format "%-20s %-6s %8d %7d %6d %10.1f %9.1f %9.1f" $unit $stage $cell_count \
