@@ -12,6 +12,7 @@ ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 WORK ?= $(ROOT)/build/syn
 VARIANT := $(or $(FLOW_VARIANT),base)
 SUMMARY := $(WORK)/summary/$(VARIANT)
+REPORTS := $(WORK)/reports/asap7
 FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
        WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES)
 STAMP := $(ROOT)/syn/units/plm_rtl_stamp.sh
@@ -112,24 +113,38 @@ layout: check-flow
 	@echo "$(HEADER)"
 	@cat $(SUMMARY)/$(UNIT).place $(SUMMARY)/$(UNIT).cts
 
-# Place and route one unit through the final report, then read its reports
-# GNU time keeps the peak memory of the largest flow process, which is the figure the
-# table gives.
+# Place and route the units laid out whole, UNIT=<name> for one
+# Each unit is synthesized as by the synth target, so that its netlist keeps
+# its RTL stamp, and its layout starts again from the floorplan. GNU time keeps
+# the peak memory of the largest flow process.
+PNR_UNITS := plm_syn_bank plm_wm_bank plm_regfile plm_rx_ctrl plm_sched plm_deframer
+PNR_SELECTED := $(if $(UNIT),$(UNIT),$(PNR_UNITS))
+
 pnr: check-flow
-	@test -n "$(UNIT)" || { echo "pnr: name one UNIT"; exit 1; }
 	@test -x /usr/bin/time || { echo "pnr: /usr/bin/time is missing"; exit 1; }
 	@mkdir -p $(SUMMARY)
-	@git -C $(ROOT) describe --always --dirty > $(WORK)/$(UNIT).$(VARIANT).pnr.commit
-	@echo "pnr: $(UNIT) synthesis to final report on $$(cat $(WORK)/$(UNIT).$(VARIANT).pnr.commit)"
-	@/usr/bin/time -v -o $(WORK)/$(UNIT).$(VARIANT).pnr.time $(FLOW) UNIT=$(UNIT) finish \
-	  > $(WORK)/$(UNIT).$(VARIANT).pnr.log 2>&1 || \
-	  { echo "pnr: $(UNIT) FAILED, see build/syn/$(UNIT).$(VARIANT).pnr.log"; exit 1; }
-	@echo "pnr: $(UNIT) timing of the routed layout at both corners"
-	@PLM_STAGE=final PLM_SUMMARY=$(SUMMARY)/$(UNIT).final $(FLOW) UNIT=$(UNIT) run \
-	  RUN_SCRIPT=$(ROOT)/syn/report_timing.tcl RUN_LOG_NAME_STEM=plm_timing_final \
-	  >> $(WORK)/$(UNIT).$(VARIANT).pnr.log 2>&1 || \
-	  { echo "pnr: $(UNIT) timing FAILED, see build/syn/$(UNIT).$(VARIANT).pnr.log"; exit 1; }
-	@python3 $(ROOT)/syn/pnr_report.py --work $(WORK) --variant $(VARIANT) $(UNIT)
+	@status=0; \
+	for unit in $(PNR_SELECTED); do \
+	  log=$(WORK)/$$unit.$(VARIANT).pnr.log; \
+	  rm -f $(WORK)/$$unit.$(VARIANT).pnr.time $(REPORTS)/$$unit/$(VARIANT)/plm_timing_final.txt; \
+	  if ! $(MAKE) --no-print-directory synth UNIT=$$unit; then \
+	    echo "pnr: $$unit synthesis FAILED"; status=1; continue; \
+	  fi; \
+	  git -C $(ROOT) describe --always --dirty > $(WORK)/$$unit.$(VARIANT).pnr.commit; \
+	  echo "pnr: $$unit floorplan to final report on $$(cat $(WORK)/$$unit.$(VARIANT).pnr.commit)"; \
+	  $(FLOW) UNIT=$$unit clean_floorplan clean_place clean_cts clean_route clean_finish > $$log 2>&1; \
+	  if ! /usr/bin/time -v -o $(WORK)/$$unit.$(VARIANT).pnr.time $(FLOW) UNIT=$$unit finish \
+	      >> $$log 2>&1; then \
+	    echo "pnr: $$unit FAILED, see build/syn/$$unit.$(VARIANT).pnr.log"; status=1; continue; \
+	  fi; \
+	  echo "pnr: $$unit timing of the routed layout at both corners"; \
+	  if ! PLM_STAGE=final PLM_SUMMARY=$(SUMMARY)/$$unit.final $(FLOW) UNIT=$$unit run \
+	      RUN_SCRIPT=$(ROOT)/syn/report_timing.tcl RUN_LOG_NAME_STEM=plm_timing_final >> $$log 2>&1; then \
+	    echo "pnr: $$unit timing FAILED, see build/syn/$$unit.$(VARIANT).pnr.log"; status=1; \
+	  fi; \
+	done; \
+	python3 $(ROOT)/syn/pnr_report.py --work $(WORK) --variant $(VARIANT) $(PNR_SELECTED) || status=1; \
+	exit $$status
 
 # Simulate the synthesis netlist of one unit against its reference model
 .PHONY: netlist
