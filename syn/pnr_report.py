@@ -52,7 +52,7 @@ def read_text(path):
 def match_lines(path, text, patterns):
     values = {}
     for name, pattern in patterns.items():
-        found = re.findall(r"^" + pattern + r"\s*$", text, re.M)
+        found = re.findall(r"^\s*" + pattern + r"\s*$", text, re.M)
         if len(found) != 1:
             raise ReportError(f"{path}: expected one '{name}' line, found {len(found)}")
         values[name] = found[0]
