@@ -72,7 +72,13 @@ def read_unit(work, variant, unit):
 
     # Read the final timing and routing checks
     final_path = reports / "plm_timing_final.txt"
-    final = match_lines(final_path, read_text(final_path), FINAL_LINES)
+    final_text = read_text(final_path)
+    final = match_lines(final_path, final_text, FINAL_LINES)
+    if "\nfinal checks\n" not in final_text:
+        raise ReportError(f"{final_path}: no final checks section")
+    for line in final_text.split("\nfinal checks\n", 1)[1].splitlines():
+        if line.strip() and not any(re.fullmatch(pattern, line.strip()) for pattern in FINAL_LINES.values()):
+            raise ReportError(f"{final_path}: cannot read the line '{line.strip()}'")
 
     # Read the router's own violation count and its report
     route_path = logs / "5_2_route.json"
