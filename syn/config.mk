@@ -42,5 +42,10 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# Repair hold with a margin
+# The repair after the clock tree and after global routing times estimated wires, and the
+# extracted wires of the routed unit took up to 6 ps more from a register to output path.
+export HOLD_SLACK_MARGIN ?= 20
+
 # Add the settings of one unit, such as the modules it keeps whole
 -include $(PLM_ROOT)/syn/units/$(UNIT).mk
