@@ -8,9 +8,10 @@ create_clock -name clk_i -period $clk_period $clk_port
 # Time the ports against the clock of the neighbouring units
 # A neighbouring flop sits behind the block's clock tree, not at the ideal edge, so the ports
 # are timed against a virtual clock whose source latency is that insertion delay. Without it
-# hold repair pads almost every input path by the unit's own insertion delay. The value lies
-# inside the insertion delay that the laid-out units measure at BC, where hold binds. A
-# latency without -source would be dropped once the clocks are propagated.
+# hold repair pads almost every input path by the unit's own insertion delay. One value
+# cannot follow both corners, so it lies between the insertion delays of the laid-out store
+# bank at BC and at WC. A latency without -source would be dropped once the clocks are
+# propagated.
 set block_clock_latency 130
 create_clock -name clk_block -period $clk_period
 set_clock_latency -source $block_clock_latency [get_clocks clk_block]
