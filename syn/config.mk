@@ -44,7 +44,7 @@ export MACRO_PLACE_HALO = 2 2
 
 # Repair hold with a margin
 # The repair after the clock tree and after global routing times estimated wires, and the
-# extracted wires of the routed unit took up to 6 ps more from a register to output path.
+# extracted wires of the routed register file left a register to output path 5.9 ps short.
 export HOLD_SLACK_MARGIN ?= 20
 
 # Add the settings of one unit, such as the modules it keeps whole
