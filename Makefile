@@ -8,7 +8,7 @@ BUILD     := build
 # Units not yet instantiated in the top, linted on their own
 LINT_UNITS :=
 
-.PHONY: all setup lint elab formal test test-long ci coverage model synth clean
+.PHONY: all setup lint elab formal test test-long ci coverage model synth pnr clean
 
 all: ci
 
@@ -88,6 +88,10 @@ coverage:
 # Synthesize the units on ASAP7, UNIT=<name> for one
 synth:
 	$(MAKE) --no-print-directory -C syn synth UNIT="$(UNIT)"
+
+# Place and route one unit on ASAP7, UNIT=<name>
+pnr:
+	$(MAKE) --no-print-directory -C syn pnr UNIT="$(UNIT)"
 
 model:
 	bash model/run.sh

@@ -12,6 +12,7 @@ ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 WORK ?= $(ROOT)/build/syn
 VARIANT := $(or $(FLOW_VARIANT),base)
 SUMMARY := $(WORK)/summary/$(VARIANT)
+REPORTS := $(WORK)/reports/asap7
 FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
        WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES)
 STAMP := $(ROOT)/syn/units/plm_rtl_stamp.sh
@@ -20,7 +21,7 @@ HEADER := unit                 stage     cells   flops macros   area_um2    WNS_
 # Run one flow at a time
 .NOTPARALLEL:
 
-.PHONY: synth layout clean check-flow
+.PHONY: synth layout pnr clean check-flow
 
 check-flow:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -79,6 +80,8 @@ synth: check-flow
 # A part is refused when a source of its own modules, a package or an include
 # file differs from the stamp taken when its netlist was built, because the
 # assembled unit would then mix two versions of the design.
+# syn/units/plm_glue_parts.tcl then refuses a part instance whose parameters
+# differ from the defaults the part was built with.
 .PHONY: glue
 glue: check-flow
 	@test -n "$(UNIT)" || { echo "glue: name one UNIT"; exit 1; }
@@ -86,6 +89,9 @@ glue: check-flow
 	@test -n "$(SOURCES)" || { echo "glue: name the stamp of the current RTL in SOURCES"; exit 1; }
 	@for part in $(PARTS); do \
 	  $(STAMP) check $(WORK) $$part $(SOURCES) || exit 1; \
+	  if grep -q '^[^#]*VERILOG_TOP_PARAMS' $(ROOT)/syn/units/$$part.mk 2>/dev/null; then \
+	    echo "glue: $$part is built with top parameters, which the glue cannot compare"; exit 1; \
+	  fi; \
 	done
 	@$(FLOW) UNIT=$(UNIT) FLOW_VARIANT=glue clean_synth
 	@$(FLOW) UNIT=$(UNIT) FLOW_VARIANT=glue $(WORK)/results/asap7/$(UNIT)/glue/1_2_yosys.v
@@ -106,6 +112,39 @@ layout: check-flow
 	done
 	@echo "$(HEADER)"
 	@cat $(SUMMARY)/$(UNIT).place $(SUMMARY)/$(UNIT).cts
+
+# Place and route the units laid out whole, UNIT=<name> for one
+# Each unit is synthesized as by the synth target, so that its netlist keeps
+# its RTL stamp, and its layout starts again from the floorplan. GNU time keeps
+# the peak memory of the largest flow process.
+PNR_UNITS := plm_syn_bank plm_wm_bank plm_regfile plm_rx_ctrl plm_sched plm_deframer
+PNR_SELECTED := $(if $(UNIT),$(UNIT),$(PNR_UNITS))
+
+pnr: check-flow
+	@test -x /usr/bin/time || { echo "pnr: /usr/bin/time is missing"; exit 1; }
+	@mkdir -p $(SUMMARY)
+	@status=0; \
+	for unit in $(PNR_SELECTED); do \
+	  log=$(WORK)/$$unit.$(VARIANT).pnr.log; \
+	  rm -f $(WORK)/$$unit.$(VARIANT).pnr.time $(REPORTS)/$$unit/$(VARIANT)/plm_timing_final.txt; \
+	  if ! $(MAKE) --no-print-directory synth UNIT=$$unit; then \
+	    echo "pnr: $$unit synthesis FAILED"; status=1; continue; \
+	  fi; \
+	  git -C $(ROOT) describe --always --dirty > $(WORK)/$$unit.$(VARIANT).pnr.commit; \
+	  echo "pnr: $$unit floorplan to final report on $$(cat $(WORK)/$$unit.$(VARIANT).pnr.commit)"; \
+	  $(FLOW) UNIT=$$unit clean_floorplan clean_place clean_cts clean_route clean_finish > $$log 2>&1; \
+	  if ! /usr/bin/time -v -o $(WORK)/$$unit.$(VARIANT).pnr.time $(FLOW) UNIT=$$unit finish \
+	      >> $$log 2>&1; then \
+	    echo "pnr: $$unit FAILED, see build/syn/$$unit.$(VARIANT).pnr.log"; status=1; continue; \
+	  fi; \
+	  echo "pnr: $$unit timing of the routed layout at both corners"; \
+	  if ! PLM_STAGE=final PLM_SUMMARY=$(SUMMARY)/$$unit.final $(FLOW) UNIT=$$unit run \
+	      RUN_SCRIPT=$(ROOT)/syn/report_timing.tcl RUN_LOG_NAME_STEM=plm_timing_final >> $$log 2>&1; then \
+	    echo "pnr: $$unit timing FAILED, see build/syn/$$unit.$(VARIANT).pnr.log"; status=1; \
+	  fi; \
+	done; \
+	python3 $(ROOT)/syn/pnr_report.py --work $(WORK) --variant $(VARIANT) $(PNR_SELECTED) || status=1; \
+	exit $$status
 
 # Simulate the synthesis netlist of one unit against its reference model
 .PHONY: netlist
