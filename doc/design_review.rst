@@ -519,3 +519,15 @@ found the cases below.
      - minor
      - The function was removed.
      - ``make coverage``
+   * - F5
+     - A line gap while the receive framer hunts left the hunt's run memory
+       unread for several cycles, and the next step used the macro's read
+       word from before the gap. The register-file macro defines its output
+       only in the cycle after a read, so the run chain could read garbage
+       after a gap. The behavioural model held its output and hid this.
+     - serious
+     - The hunt keeps the read word in a register of its own from the cycle
+       after each read and uses it until the next read.
+     - ``HoldBetweenSteps`` with the strict macro models in the ``rx_core``
+       and top-level lists (``rx_gaps_*``, ``rx_core_long_gaps``),
+       ``plm_rx_framer_gaps``

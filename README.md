@@ -69,6 +69,7 @@ none of them. It then calls the test command below.
 | `make coverage` | Lines, branches and test-plan cover points of every RTL file, from the merged data of the last test run (see Coverage below) |
 | `make test-long` | 420-block residual-error runs in both codes with the stored-syndrome check, and top-level runs of more than 100 blocks with a noisy line lane, outside CI |
 | `make synth` | OpenROAD flow synthesis and timing of each unit at full size, then of the receive core and the block assembled from their parts, outside CI (`UNIT=<name>` for one) |
+| `make pnr UNIT=<name>` | The stock OpenROAD flow on one unit through detailed route, with the layout figures of `syn/pnr_report.py`, outside CI (see Place and route) |
 | `make -C syn netlist UNIT=<name>` | Icarus simulation of a unit's synthesis netlist from X with strict macro models: a reset check of the control outputs, then the unit's main test against its reference (`plm_bch_dec`, `plm_tx_framer`, `plm_regfile`, `plm_wm_bank`), outside CI. `plm_syn_bank`, `plm_sched`, `plm_rx_ctrl` and `plm_deframer` have the reset check only and fail for the missing main test |
 | `make model` | Murphi models of the syndrome store protocol and of the code switch announcement, each with its planted faults applied to copies, outside CI (needs `rumur` and `patch`) |
 
@@ -251,14 +252,35 @@ because the scheduler starts a pair only on an empty loop. With fewer groups
 that interlock alone would keep the FIFO from filling, and a credit count
 larger than the depth would still pass.
 
+## Place and route
+
+The block is about 2.8 million cells after synthesis, far past what this
+machine can route, so `make pnr UNIT=<name>` lays it out unit by unit from the
+same `syn/config.mk` and `syn/constraint.sdc` as `make synth`. Each run goes
+through detailed route and the flow's final reports, and `syn/pnr_report.py`
+prints the figures below. The ports are timed against a virtual clock that
+carries the block's clock latency, with separate minimum and maximum delays on
+every port (`syn/README.rst`, Place and route). A unit passes with every net
+routed, no router DRC violation, and no negative setup or hold slack at WC or
+BC at 450 MHz.
+
+| Unit | Cells | Area (um2) | Utilization | WNS WC (ps) | TNS WC (ps) | WHS BC (ps) | Unrouted nets | DRC | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| `plm_syn_bank` | 10,938 | 1,931.7 | 41.0 % | +429.4 | 0 | +5.2 | 0 | 0 | pass |
+| `plm_regfile` | 3,658 | 493.7 | 43.8 % | +432.8 | 0 | +8.4 | 0 | 0 | pass, second run |
+
+Every other unit is listed under Known issues with the reason it has no
+layout.
+
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Dense corrections on one store bank skip groups (`rx_decode_dense_skip`, `_eight`, `_two_banks`, `_split`, `rx_decode_deadline_four`, and the four older `rx_decode_deadline_*` cases, all in `dv/lists/known_failures.txt`) | A dense group corrects t bits in each of its eight codewords, all crossing into the 15 codewords that one store bank holds, so it sends 15 updates to that bank, or 30 when half of the bits lie in the column part. The bank applies one update a cycle and its room mark of 9 lets only 7 entries queue, so the router holds and the deadline skips 9, 30, 30, 121 and 4 groups in the five cases named first. Those five passed with the previous store, whose merging pool of 32 entries a bank missed 450 MHz, so they are regressions. A merging FIFO was also run and skipped nearly as many groups (`doc/design_review.rst`, row D6). The data stays correct, because every pass of these tests equals the model run over the groups it issued. Random errors at the target rates and a noisy line lane skip no group, because the store interleave spreads a line lane over 15 banks |
 | Hold slack before placement is slightly negative | `plm_corr_router`, and with it the decode loop, the receive core and the block, has -1.6 ps from a flop to the write data of its input FIFO macros. `plm_wm_bank` had -1.1 ps from `arrive_addr_i` to the macro address, which the hold repair after its clock tree cleared (`make -C syn layout UNIT=plm_wm_bank`). The router has not been laid out, so its hold repair has not been run |
-| The block has not been laid out | The cut into pieces below 40,000 cells is described in `syn/README.rst`. No make target runs it yet, and no piece has been routed. `plm_syndrome_engine`, `plm_stair_encoder` and `plm_corr_router` must first be split into lane modules in the RTL. The placed banks meet setup and hold after their clock tree, but their hold repair added buffers on every input path (2,674 in `plm_wm_bank`, 1,463 in `plm_syn_bank`), because the port delays count from the ideal clock edge. The port delays of the pieces must carry the block's clock latency before the block is laid out |
-| The assembly of `plm_rx_core` and `plm_fec_top` drops the parameters of each part instance unchecked | Today the only one is `READ_LANES` of `u_window_mem`, equal to its default, so the figures hold. A different value would be assembled from the wrong netlist without a warning |
+| Four units and the large ones are not laid out | `make pnr` takes one unit at a time through the stock flow to detailed route. `plm_syn_bank` and `plm_regfile` pass (table above). `plm_rx_ctrl`, `plm_sched`, `plm_wm_bank` and `plm_deframer` have not been run, because a run took up to 139 minutes on the shared machine. `plm_tx_framer` and `plm_bch_dec` would need more memory than one run may use beside other work, and the units past 40,000 cells and the assemblies are laid out by no run (`syn/README.rst`, Units not laid out). Without every unit routed, the block does not pass the sign-off of `make pnr` |
+| `plm_syn_bank` was laid out without a hold margin | Its run came before `HOLD_SLACK_MARGIN = 20` was set and met hold at BC by 5.2 ps. `plm_regfile` missed hold at BC by 5.9 ps without the margin and met it by 8.4 ps with it |
+| One port latency serves both corners | The virtual clock `clk_block` carries 130 ps of insertion delay. The routed units showed 60 to 102 ps at BC and 118 to 175 ps at WC, so setup at WC on input paths is up to 45 ps optimistic, and register-to-output hold paths of small units lean on the hold margin |
 | Four laid-out units have no netlist main test | `plm_syn_bank`, `plm_sched`, `plm_rx_ctrl` and `plm_deframer` pass only the reset check from X, so `make -C syn netlist` fails for them. They have no unit test of their own to reuse, and no main test with its own reference has been written. The register file's netlist test leaves out the counter saturation test (16.8 million cycles) unless asked. The strict macro models, which make read data unknown after a cycle without a read and on a register file read of the address written at the same edge, are used by every netlist test and by the `rx_core` and `top_rx` lists |
 | The netlists of the block, the receive core and the transmit path are not simulated | Scaled from the transmit framer's Icarus run (`make -C syn netlist UNIT=plm_tx_framer`, 0.24 million cell-cycles a second), a short clean run in each code would take about 75 hours and 30 GB for `plm_fec_top` and 63 hours and 25 GB for `plm_rx_core`, beyond the machine's 24 GB, after 144 minutes of synthesis of the parts. The transmit path would take about 11 hours and has no Icarus testbench. Figures in `syn/netlist/README.rst` |
 | The elab checks are shown at full size only for a loop | A loop planted across two deframer modules made `make elab` fail. Planted latch, undriven and multiply driven cases have not been run at full size, because those runs ran out of memory |
@@ -267,7 +289,6 @@ larger than the depth would still pass.
 | Verilator 5.052 counts no hit for a statement that returns from a function | A function whose arms return shows them missed while they run, so `decode_address` of `plm_regfile` is excluded with this reason. Functions written with assignments are counted. Package functions that the RTL calls, such as `gf_mul` in `plm_gf_pkg`, carry no line points at all, so their coverage is not measured |
 | Coverage does not see code that elaboration removes | Generate arms that no build selects and functions that run only at elaboration have no points or are excluded, so a parameter value that no build uses is not reported as missed |
 | `.ci/run` with coverage has not been timed | A top-level simulation with coverage takes about 2.4 times the CPU time it took without, and the top-level tests are most of the test time, so the two-core run may come near its 60-minute limit |
-| `.ci/run` takes slightly more than its 10-minute aim on 8 cores | It took 10 minutes 44 s on 8 cores and 36 minutes 22 s on two, within the two-core limit of 45. The longest items are the top-level testbench build (306 s) and `elab` (263 s), which run side by side. Most of the testbench C++ is per-instance code of the 32 window-memory banks and the 32 store banks. Building `plm_syn_bank` as a hierarchical Verilator block saved no time in the receive-core build and 9 % in the decode-loop build, so it is not used. `plm_wm_bank` cannot be built that way while `plm_window_mem` and the testbenches read signals inside it |
 | Mutants m011 and m034 are waived | m011 removes a check that the syndrome check stage repeats, and m034 turns off a router assertion that reads only decoder outputs. Both equivalences are argued in `dv/mutants/waivers.txt`, not proved with eqy. m036 is proved equivalent by eqy in every mutant run |
 | Corrected-bit counters at the top level are compared with the model only at snapshots in quiet stretches | Increments that land in the cycle of a snapshot or clear cannot be aimed at from the ports |
 | Counter saturation and `CNT_SATURATED` are not reached at the top level | Traffic cannot reach 2^32 in a test, so the register file's unit test reaches them |
@@ -282,3 +303,4 @@ larger than the depth would still pass.
 | Some proof properties live only in the proof harnesses | The transmit FIFO's data scoreboard, the properties that span the register file and the transmitter, and the router FIFO's followed group need a freely chosen value or a second unit, so no simulation checks them. The store bank proof assumes that arrivals and write-backs reach the bank, through its internals |
 | The router FIFO proof models the router side | The FIFO pops on a free input, and the scheduler's backlog input is the FIFO count only, so its deadline sees fewer groups than behind the real router's two stages. The order, credit and overflow properties do not depend on the deadline |
 | The receive lock and loss proofs cut the alignment search out | Its lanes are free inputs, limited to what the search guarantees (no hit at the first step, a hit only in the lane's own span), and nothing proves those limits against `plm_rx_align` |
+| The synthesis figures of `plm_corr_router`, `plm_rx_decode`, `plm_rx_core` and `plm_fec_top` predate the interleaved store and the router input FIFO's own module | They were not run again after those changes. The store alone was run again and has 376,914 cells and +368.1 ps (`make -C syn synth UNIT=plm_syn_store`), against a budget of 400,000 cells. Every synthesis figure predates the virtual port clock of `syn/constraint.sdc`, which moves the port delays by the block's clock latency |
