@@ -119,49 +119,49 @@ that matches nothing, and on one of class `unreachable`, `default` or
 `elaboration` that a test has hit. The generated table package `rtl/rx/plm_bch_tables_pkg.sv` is excluded as a
 whole, because `bch_dec_tables` compares it with its generator.
 
-The table below comes from `python3 dv/coverage/check.py --markdown`, which
-prints it beside the check's own table. Its data is the merge of all 127
-simulations of one coverage run of the test lists on two cores
-(`dv/run_tests.py --coverage --jobs 2`, with lint, elab and the mutants left
-out). That run still counted testbench lines, which changes no RTL figure, so
-the check calls its data stale. Files that the table leaves out are excluded as
-a whole. Cover points are not counted yet, because the test plan is not on this
-branch.
+The table below comes from `python3 dv/coverage/check.py --markdown` on the merged data of one
+`bash .ci/run` on a clean clone (180 entries, every simulation of the lists merged). Files that the
+table leaves out are excluded as a whole. Cover points are counted under the unit that holds them,
+and the bound testbench modules under `plm_tb_cover` and `plm_tb_cover_decode`. Three cover points
+are excluded with their reasons (135 of 135 counted points hit).
 
 | Unit | Lines | Branches | Cover points |
 |---|---|---|---|
-| `plm_bch_pkg` | 26/26 (100.0 %) | 2/2 (100.0 %) | not on this branch |
-| `plm_rx_decode_pkg` | 15/15 (100.0 %) | 2/2 (100.0 %) | not on this branch |
-| `plm_ram_sp` | 6/6 (100.0 %) | 4/4 (100.0 %) | not on this branch |
-| `plm_ram_1r1w` | 6/6 (100.0 %) | 4/4 (100.0 %) | not on this branch |
-| `plm_tx_fifo` | 11/11 (100.0 %) | 6/6 (100.0 %) | not on this branch |
-| `plm_tx_packer` | 82/82 (100.0 %) | 39/39 (100.0 %) | not on this branch |
-| `plm_tx_framer` | 91/91 (100.0 %) | 40/40 (100.0 %) | not on this branch |
-| `plm_stair_encoder` | 155/155 (100.0 %) | 42/42 (100.0 %) | not on this branch |
-| `plm_rx_hunt` | 42/42 (100.0 %) | 13/13 (100.0 %) | not on this branch |
-| `plm_rx_align` | 114/114 (100.0 %) | 31/31 (100.0 %) | not on this branch |
-| `plm_rx_sched` | 57/57 (100.0 %) | 21/21 (100.0 %) | not on this branch |
-| `plm_rx_framer` | 212/212 (100.0 %) | 67/67 (100.0 %) | not on this branch |
-| `plm_wm_flip_queue` | 42/42 (100.0 %) | 8/8 (100.0 %) | not on this branch |
-| `plm_wm_bank` | 132/132 (100.0 %) | 50/50 (100.0 %) | not on this branch |
-| `plm_window_mem` | 110/110 (100.0 %) | 30/30 (100.0 %) | not on this branch |
-| `plm_rx_ctrl` | 68/68 (100.0 %) | 30/30 (100.0 %) | not on this branch |
-| `plm_dfr_overhead` | 46/46 (100.0 %) | 16/16 (100.0 %) | not on this branch |
-| `plm_dfr_pack` | 48/48 (100.0 %) | 23/23 (100.0 %) | not on this branch |
-| `plm_deframer` | 224/224 (100.0 %) | 95/95 (100.0 %) | not on this branch |
-| `plm_rx_core` | 61/61 (100.0 %) | 36/36 (100.0 %) | not on this branch |
-| `plm_syndrome_engine` | 123/123 (100.0 %) | 50/50 (100.0 %) | not on this branch |
-| `plm_bch_locator` | 88/88 (100.0 %) | 19/20 (95.0 %) | not on this branch |
-| `plm_bch_roots` | 150/150 (100.0 %) | 52/52 (100.0 %) | not on this branch |
-| `plm_bch_check` | 48/48 (100.0 %) | 19/19 (100.0 %) | not on this branch |
-| `plm_bch_dec` | 10/10 (100.0 %) | 5/5 (100.0 %) | not on this branch |
-| `plm_syn_bank` | 190/192 (99.0 %) | 65/67 (97.0 %) | not on this branch |
-| `plm_syn_store` | 122/122 (100.0 %) | 42/42 (100.0 %) | not on this branch |
-| `plm_sched` | 103/103 (100.0 %) | 40/40 (100.0 %) | not on this branch |
-| `plm_corr_router` | 335/338 (99.1 %) | 73/74 (98.6 %) | not on this branch |
-| `plm_rx_decode` | 24/24 (100.0 %) | 2/2 (100.0 %) | not on this branch |
-| `plm_regfile` | 160/160 (100.0 %) | 70/70 (100.0 %) | not on this branch |
-| `plm_fec_top` | 3/3 (100.0 %) | 2/2 (100.0 %) | not on this branch |
+| `plm_bch_pkg` | 26/26 (100.0 %) | 2/2 (100.0 %) | none |
+| `plm_rx_decode_pkg` | 21/21 (100.0 %) | 2/2 (100.0 %) | none |
+| `plm_ram_sp` | 12/12 (100.0 %) | 8/8 (100.0 %) | none |
+| `plm_ram_1r1w` | 12/12 (100.0 %) | 8/8 (100.0 %) | none |
+| `plm_tx_fifo` | 14/14 (100.0 %) | 8/8 (100.0 %) | none |
+| `plm_tx_packer` | 82/82 (100.0 %) | 39/39 (100.0 %) | none |
+| `plm_tx_framer` | 157/157 (100.0 %) | 69/69 (100.0 %) | 17/17 |
+| `plm_stair_encoder` | 155/155 (100.0 %) | 42/42 (100.0 %) | none |
+| `plm_rx_hunt` | 96/96 (100.0 %) | 32/32 (100.0 %) | none |
+| `plm_rx_align` | 114/114 (100.0 %) | 31/31 (100.0 %) | none |
+| `plm_rx_sched` | 57/57 (100.0 %) | 21/21 (100.0 %) | 12/12 |
+| `plm_rx_framer` | 216/216 (100.0 %) | 71/71 (100.0 %) | 13/13 |
+| `plm_wm_flip_queue` | 60/60 (100.0 %) | 10/10 (100.0 %) | none |
+| `plm_wm_bank` | 137/138 (99.3 %) | 51/52 (98.1 %) | none |
+| `plm_window_mem` | 110/110 (100.0 %) | 30/30 (100.0 %) | none |
+| `plm_rx_ctrl` | 68/68 (100.0 %) | 30/30 (100.0 %) | none |
+| `plm_dfr_overhead` | 46/46 (100.0 %) | 16/16 (100.0 %) | none |
+| `plm_dfr_pack` | 48/48 (100.0 %) | 23/23 (100.0 %) | none |
+| `plm_deframer` | 224/224 (100.0 %) | 95/95 (100.0 %) | 5/5 |
+| `plm_rx_core` | 61/61 (100.0 %) | 36/36 (100.0 %) | none |
+| `plm_syndrome_engine` | 123/123 (100.0 %) | 50/50 (100.0 %) | none |
+| `plm_bch_locator` | 88/88 (100.0 %) | 19/20 (95.0 %) | none |
+| `plm_bch_roots` | 150/150 (100.0 %) | 52/52 (100.0 %) | none |
+| `plm_bch_check` | 48/48 (100.0 %) | 19/19 (100.0 %) | none |
+| `plm_bch_dec` | 10/10 (100.0 %) | 5/5 (100.0 %) | none |
+| `plm_syn_bank` | 204/206 (99.0 %) | 67/69 (97.1 %) | none |
+| `plm_syn_store` | 121/121 (100.0 %) | 42/42 (100.0 %) | none |
+| `plm_sched` | 103/103 (100.0 %) | 40/40 (100.0 %) | none |
+| `plm_route_fifo` | 35/35 (100.0 %) | 15/15 (100.0 %) | none |
+| `plm_corr_router` | 302/305 (99.0 %) | 60/61 (98.4 %) | none |
+| `plm_rx_decode` | 24/24 (100.0 %) | 2/2 (100.0 %) | none |
+| `plm_regfile` | 175/175 (100.0 %) | 72/72 (100.0 %) | 32/32 |
+| `plm_fec_top` | 3/3 (100.0 %) | 2/2 (100.0 %) | none |
+| `plm_tb_cover` | | | 48/48 |
+| `plm_tb_cover_decode` | | | 8/8 |
 
 ## Layout
 
@@ -201,7 +201,7 @@ branch.
 | Steady 200 Gb/s client held off | never | never | `tx_steady_200g` |
 | Setup slack at the slow corner after synthesis, 450 MHz | no negative slack | +400.3 ps for the whole block (`plm_fec_top`, 2,810,205 cells, 242,518 flops, 152 macros, 466,897.3 um2), assembled from its parts. The receive core has +452.3 ps (2,382,739 cells), the decode loop +551.3 ps (1,202,371 cells), and the units +327.7 ps (`plm_tx_framer`) to +1,260.2 ps (`plm_syndrome_engine`). Timing is taken before placement, with no wires | `make synth`, table in `syn/README.rst` |
 | Planted faults caught | 30, at most two waived | 27 of 30 killed, m036 proved equivalent by eqy, m011 and m034 survive and are waived. The six rows of the rebuilt decode loop were drawn again on the new RTL | `make test` (`mutants`) |
-| `.ci/run` time, clean clone | about half an hour on 8 cores, within 60 minutes on two cores | Before coverage joined, 10 minutes 44 s on 8 cores, 68 CPU-minutes, of which the top-level testbench build took 306 s wall, `elab` 263 s and the mutant run 262 s with four mutants side by side. 36 minutes 22 s on two cores (`taskset` on two of the 8 cores while synthesis runs used the others), 67 CPU-minutes, measured before the mutant run was given its cores whole, which changes nothing on two cores. Both with an empty HOME and compiler cache, 162 passed, 0 failed, 9 known failures | `bash .ci/run`, CPU totals from `dv/run_tests.py` |
+| `.ci/run` time, clean clone | about half an hour on 8 cores, within 60 minutes on two cores | 28 minutes 19 s on 8 cores with an empty HOME and compiler cache, while a layout run used 4 of the cores: lint, elab, 16 proofs, every test with coverage, the coverage check and the mutant run (590 s, 1,961 CPU-seconds), 171 passed, 9 known failures. That run failed only the coverage check, on the interleave check functions of `plm_syn_store`, which are now excluded as assertion code and the check passes on its data. The two-core time with coverage has not been measured | `bash .ci/run` |
 | Cost of coverage in the test run | reported | A top-level simulation takes about 2.4 times its CPU time (`ctrl_reset_tx`, 20.2 s with coverage against 8.3 s without, same seed, run side by side). The coverage builds took 1,128 CPU-seconds for the top-level testbench, 676 for the receive core, 314 for the decode loop and 270 for the syndrome store, on two cores of a machine that other builds kept at a load of about 20. Top-level builds without coverage on other branches took 1,211 to 1,481 CPU-seconds in the same hour, so the build cost is within that spread. The whole coverage run of the test lists took 3,140 CPU-seconds in builds and 2,445 in tests and checks, 127 simulations merged. Its wall time says nothing on that machine, and the whole `.ci/run` with coverage has not been timed | `dv/run_tests.py --coverage --jobs 2` on the test lists without lint, elab and the mutants |
 
 ## Proofs
@@ -288,7 +288,7 @@ layout.
 | The transmit frame count never reaches its wrap in a test | The count starts at 0 after every reset and a switch target is at most 1,023 frames ahead. The receive side is tested through the wrap with generated lines (`rx_wrap_switch`, `rx_wrap_switch_zero`). The transmit side of a switch across the wrap is proved at a 5-bit frame count (`plm_tx_framer_switch`, `make formal`), and its cover point `tx_switch_across_wrap` is excluded with this reason |
 | Verilator 5.052 counts no hit for a statement that returns from a function | A function whose arms return shows them missed while they run, so `decode_address` of `plm_regfile` is excluded with this reason. Functions written with assignments are counted. Package functions that the RTL calls, such as `gf_mul` in `plm_gf_pkg`, carry no line points at all, so their coverage is not measured |
 | Coverage does not see code that elaboration removes | Generate arms that no build selects and functions that run only at elaboration have no points or are excluded, so a parameter value that no build uses is not reported as missed |
-| `.ci/run` with coverage has not been timed | A top-level simulation with coverage takes about 2.4 times the CPU time it took without, and the top-level tests are most of the test time, so the two-core run may come near its 60-minute limit |
+| The two-core `.ci/run` time with coverage has not been measured | A run under `taskset -c 0,1` was stopped after 43 minutes, when the first full run showed the hunt's read-word fault (review row F5). It had built the top-level testbench with coverage in 1,096 s. A top-level simulation with coverage takes about 2.4 times its CPU time without, so the run may come near its 60-minute limit |
 | Mutants m011 and m034 are waived | m011 removes a check that the syndrome check stage repeats, and m034 turns off a router assertion that reads only decoder outputs. Both equivalences are argued in `dv/mutants/waivers.txt`, not proved with eqy. m036 is proved equivalent by eqy in every mutant run |
 | Corrected-bit counters at the top level are compared with the model only at snapshots in quiet stretches | Increments that land in the cycle of a snapshot or clear cannot be aimed at from the ports |
 | Counter saturation and `CNT_SATURATED` are not reached at the top level | Traffic cannot reach 2^32 in a test, so the register file's unit test reaches them |
