@@ -367,6 +367,11 @@ can carry any count when it passed its CRC by accident. A count that really
 jumps on the line (after a transmit soft reset) is taken at the first agreed
 frame.
 
+The lock rules are sized against accidental matches. A client payload that
+carries a complete frame header at the same place in every frame (an alignment
+word and CRC-valid copies whose counts rise by one) is not supported, because
+the receiver may lock on it and then hold the lock.
+
 Slips
 ~~~~~
 
@@ -436,7 +441,7 @@ it stood before the block:
   becomes the scheduled code, and a switch announced for ``f`` = ``S`` is done.
 
 A single CRC-valid copy that disagrees with the schedule is ignored, because a
-copy with four bit errors can pass the CRC by accident. ``switch_seen`` is high
+copy with six bit errors can pass the CRC by accident. ``switch_seen`` is high
 while a switch is announced.
 
 The schedule follows every switch as long as no frame carries more than one
@@ -643,7 +648,8 @@ is not trustworthy.
 * has no trustworthy count, because no decoded copy of the next block passes
   its CRC or two that pass disagree;
 * has a nonzero syndrome in either of its two pairs when its delivery starts;
-* whose own decoded copies name a code other than the one it was decoded with.
+* has a decoded copy of its own that passes its CRC and names a code other
+  than the one it was decoded with.
 
 A block without a trustworthy count is delivered with all its slots (421 in
 T3, 412 in T4). A marked block is delivered with all the slots of its code as
@@ -740,7 +746,8 @@ allow gets ``PSLVERR`` and changes nothing.
      - RO
      - 0x0
      - [0] ``locked``, [1] code, [2] ``switch_seen``, [3] ``code_disagree``,
-       [6:4] passes in effect, [31:16] frame count
+       [6:4] passes in effect (0 until the first receive block boundary after a
+       reset), [31:16] frame count
    * - 0x028
      - ``CNT_CTRL``
      - WO
@@ -765,7 +772,7 @@ allow gets ``PSLVERR`` and changes nothing.
      - ``RX_CNT_BAD_BLOCKS``
      - RO
      - 0x0
-     - Snapshot of blocks delivered with ``tuser`` set
+     - Snapshot of flagged blocks delivered, also those whose trusted count of 0 delivers no word
    * - 0x040
      - ``RX_CNT_SLIPS``
      - RO
@@ -786,7 +793,8 @@ allow gets ``PSLVERR`` and changes nothing.
 pending and 0 otherwise, so it can read 1024 between an accepted write and its
 commit. ``TX_STATUS`` next code is the armed code while a switch is pending and
 the current code otherwise. ``TX_STATUS.refused`` is the same sticky bit as
-``IRQ_STATUS.TX_REFUSED``. ``RX_STATUS.switch_seen`` is high while the
+``IRQ_STATUS.TX_REFUSED``. ``RX_STATUS`` code and frame count are those of the
+latest block taken. ``RX_STATUS.switch_seen`` is high while the
 receive schedule holds an announced switch, and ``code_disagree`` mirrors
 ``IRQ_STATUS.RX_CODE_DISAGREE``.
 
@@ -820,19 +828,19 @@ Interrupts
      - A transmit switch frame commits
    * - 2
      - ``RX_LOCK_CHANGE``
-     - The receiver gains or loses lock
+     - The receiver gains lock or declares loss of lock. A receive soft reset does not set it
    * - 3
      - ``RX_SLIP``
      - A slip is declared
    * - 4
      - ``RX_SWITCH_SEEN``
-     - The receive schedule takes a new announced switch
+     - ``RX_STATUS.switch_seen`` rises (at an announcement, or at a lock or an override that loads an announced switch)
    * - 5
      - ``RX_CODE_DISAGREE``
      - Copies override the receive schedule
    * - 6
      - ``RX_BAD_BLOCK``
-     - A block is delivered with ``tuser`` set
+     - A flagged block is delivered, also one whose trusted count of 0 delivers no word
    * - 7
      - ``CNT_SATURATED``
      - A live counter reaches its maximum
@@ -848,26 +856,29 @@ Resets
 ``apb_pready_o``, ``tx_client_tready_o``, ``tx_line_valid_o``,
 ``rx_client_tvalid_o`` and ``irq_o`` are low.
 
-``CTRL.tx_reset`` holds the transmit direction alone in reset from the edge
-after the write that sets it. A line word or client transfer at that edge is
-the last one of the old traffic, and a client word accepted there is dropped.
-In reset the intake FIFO
-is emptied, the frame count returns to 0, a pending switch and an armed
-injection are dropped, ``tready`` and ``tx_line_valid_o`` are low, and
-``TX_STATUS`` reads as its reset value apart from ``refused``. The register
-file and the receive direction are not affected, and ``TX_CODE_NEXT`` keeps
-its value. When the bit is cleared, frame 0 commits at the next edge.
+``CTRL.tx_reset`` holds the transmit direction alone in reset. In reset the
+intake FIFO is emptied, the frame count returns to 0, a pending switch and an
+armed injection are dropped, and ``TX_STATUS`` reads as its reset value apart
+from ``refused``. The register file and the receive direction are not
+affected, and ``TX_CODE_NEXT`` keeps its value. When the bit is cleared, frame
+0 commits at the next edge.
 
 ``CTRL.rx_reset`` holds the receive direction alone in reset: the receiver
 drops lock, the window and all blocks in it are discarded without being
-delivered, ``rx_line_valid_i`` is ignored and ``rx_client_tvalid_o`` is low.
-``RX_STATUS`` reads as its reset value. ``RX_PASSES`` and the counters keep
-their values.
+delivered and ``rx_line_valid_i`` is ignored. ``RX_STATUS`` reads as its
+reset value. ``RX_PASSES`` and the counters keep their values.
+
+A soft reset takes effect at the edge ``c`` that completes the ``CTRL`` write
+setting it. A transfer at ``c`` is the last of the old traffic (a client word
+accepted there is dropped), and from ``c + 1`` the ready and valid outputs of
+that direction (``tx_client_tready_o`` and ``tx_line_valid_o``, or
+``rx_client_tvalid_o``) are low.
 
 Neither soft reset affects the APB port. After ``rst_ni`` ends at edge ``e``,
 ``apb_pready_o`` is high from edge ``e + 1``, so the first access can complete
-there. After either reset ends at edge ``e``, the client and line ports of that
-direction can take a transfer from edge ``e + 1``.
+there. After either reset ends at edge ``e``, the client ports and the transmit
+line port of that direction can take a transfer from edge ``e + 1``. The
+receive line port samples from edge ``e``, so a valid word at ``e`` is taken.
 
 Requests that meet
 ------------------
@@ -905,7 +916,8 @@ outcome is fixed as follows.
      - Takes effect at the following boundary.
    * - ``CTRL`` write that ends a soft reset at access edge ``c``
      - The reset ends at edge ``c + 1``, frame 0 of the transmitter commits
-       there, and the ports of that direction take transfers from ``c + 2``.
+       there, and the ports of that direction take transfers from ``c + 2``
+       (the receive line port from ``c + 1``).
 
 Constants for verification
 --------------------------
