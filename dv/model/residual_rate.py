@@ -41,8 +41,8 @@ def run_seed(job):
     decoder.push(RxBlock(-1, np.zeros((frame.N, frame.N), dtype=np.uint8), code))
     sent = {}
     previous_words = 0
-    figures = {"blocks": 0, "bit_errors": 0, "failed": [], "flagged": [], "silent": [], "uncorrected": [],
-               "seconds": 0.0}
+    figures = {"blocks": 0, "bit_errors": 0, "failed": [], "flagged": [], "silent": [], "wrong": [],
+               "uncorrected": [], "reasons": {}, "seconds": 0.0}
     total = STARTUP_BLOCKS + blocks + DELIVERY_LAG
 
     for index in range(total):
@@ -74,8 +74,12 @@ def run_seed(job):
             wrong = delivery.count != len(words_sent) or delivery.words != words_sent
             if not np.array_equal(stored[delivery.index].bits, block_sent):
                 figures["uncorrected"].append(delivery.index)
+            if wrong:
+                figures["wrong"].append(delivery.index)
             if delivery.bad:
                 figures["flagged"].append(delivery.index)
+                for reason in delivery.reasons:
+                    figures["reasons"][reason] = figures["reasons"].get(reason, 0) + 1
             elif wrong:
                 figures["silent"].append(delivery.index)
             if wrong or delivery.bad:
@@ -120,15 +124,23 @@ def main():
     failed = sum(len(figures["failed"]) for _, figures in results)
     flagged = sum(len(figures["flagged"]) for _, figures in results)
     silent = sum(len(figures["silent"]) for _, figures in results)
+    wrong = sum(len(figures["wrong"]) for _, figures in results)
+    reasons = {}
+    for _, figures in results:
+        for reason, count in figures["reasons"].items():
+            reasons[reason] = reasons.get(reason, 0) + count
     uncorrected = sum(len(figures["uncorrected"]) for _, figures in results)
     seconds = sum(figures["seconds"] for _, figures in results)
     for seed, figures in results:
         print(f"seed {seed}: {figures['blocks']} blocks, failed {figures['failed']}, "
-              f"flagged {figures['flagged']}, unflagged with wrong payload {figures['silent']}, "
+              f"flagged {figures['flagged']}, wrong payload {figures['wrong']}, "
+              f"unflagged with wrong payload {figures['silent']}, "
               f"block bits left wrong {figures['uncorrected']}")
     print(f"{blocks} blocks, {bit_errors} channel bit errors (rate {bit_errors / max(blocks, 1) / frame.N ** 2:.2e})")
     print(f"{failed} failed blocks: {flagged} flagged, {silent} unflagged with a wrong payload bit, "
           f"{uncorrected} with any block bit left wrong")
+    print(f"{wrong} blocks with a wrong payload word or count, flagged or not")
+    print(f"flag reasons: {reasons}")
 
     # Report the rate and the odds of a clean run, with the 95 % upper bound when none failed
     if blocks:
