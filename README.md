@@ -185,7 +185,7 @@ are excluded with their reasons (135 of 135 counted points hit).
 | Line to client latency, continuous line | constant, at most 3,375 cycles | 3,179 cycles for every word of every unmarked block, across switches, slips, relock, `RX_PASSES` changes and bit offsets | `top_rx`, `top_link` and `top_ctrl` lists |
 | Latency on a line with gaps | constant in valid words plus cycles | 3,164 valid words plus 15 cycles for every timed word | `rx_gaps_boundary`, `rx_gaps_count`, `rx_gaps_pass`, `rx_t4_offset` |
 | Relock after a slip | within 4 block periods | at most 897 valid words (1.99 periods) over 12 slips, at random bit positions and at word offsets 0 and 511 | `rx_slip_drop_t3`, `rx_slip_insert_t4`, `rx_slip_word_edge`, `rx_slip_random`, `rx_slip_pending` |
-| Residual errors, t=3 at 2.0e-3, five passes | none over 400 blocks | none over 420 blocks, stored syndromes equal to those recomputed from memory at 418 boundaries | `make test-long` (`rx_long_t3`) |
+| Residual errors, t=3 at 2.0e-3, five passes | none over 400 blocks | none over 420 blocks of seed 11, stored syndromes equal to those recomputed from memory at 418 boundaries. Over more blocks the target is missed, see [Residual block error rate](#residual-block-error-rate) | `make test-long` (`rx_long_t3`) |
 | Residual errors, t=4 at 3.0e-3, five passes | none over 400 blocks | none over 420 blocks, stored syndromes equal to those recomputed from memory at 418 boundaries | `make test-long` (`rx_long_t4`) |
 | Pass length, t=3 at 2.0e-3, five passes (median / 99% / max) | ends by cycle 425 | 397 / 398 / 399 cycles, last issue at most cycle 379 | `make test-long` (`rx_long_t3`), `dv/unit/rx_decode/margin_report.py` |
 | Pass length, t=4 at 3.0e-3, five passes (median / 99% / max) | ends by cycle 425 | 397 / 401 / 406 cycles, last issue at most cycle 379 | `make test-long` (`rx_long_t4`), `dv/unit/rx_decode/margin_report.py` |
@@ -203,6 +203,43 @@ are excluded with their reasons (135 of 135 counted points hit).
 | Planted faults caught | 30, at most two waived | 27 of 30 killed, m036 proved equivalent by eqy, m011 and m034 survive and are waived. The six rows of the rebuilt decode loop were drawn again on the new RTL | `make test` (`mutants`) |
 | `.ci/run` time, clean clone | about half an hour on 8 cores, within 60 minutes on two cores | 28 minutes 19 s on 8 cores with an empty HOME and compiler cache, while a layout run used 4 of the cores: lint, elab, 16 proofs, every test with coverage, the coverage check and the mutant run (590 s, 1,961 CPU-seconds), 171 passed, 9 known failures. That run failed only the coverage check, on the interleave check functions of `plm_syn_store`, which are now excluded as assertion code and the check passes on its data. The two-core time with coverage has not been measured | `bash .ci/run` |
 | Cost of coverage in the test run | reported | A top-level simulation takes about 2.4 times its CPU time (`ctrl_reset_tx`, 20.2 s with coverage against 8.3 s without, same seed, run side by side). The coverage builds took 1,128 CPU-seconds for the top-level testbench, 676 for the receive core, 314 for the decode loop and 270 for the syndrome store, on two cores of a machine that other builds kept at a load of about 20. Top-level builds without coverage on other branches took 1,211 to 1,481 CPU-seconds in the same hour, so the build cost is within that spread. The whole coverage run of the test lists took 3,140 CPU-seconds in builds and 2,445 in tests and checks, 127 simulations merged. Its wall time says nothing on that machine, and the whole `.ci/run` with coverage has not been timed | `dv/run_tests.py --coverage --jobs 2` on the test lists without lint, elab and the mutants |
+
+### Residual block error rate
+
+The 420-block runs above show one seed a code. The rate itself is counted by
+the Python model, which decodes with the same five passes over the six-block
+window and matches the RTL bit for bit in the top-level tests. It encodes random
+frames, flips channel bits at the given rate from the ninth block on, and
+compares every delivered block with what was sent. The RTL runs beside it are
+the `rx_long_t3` and `rx_long_t4` configurations on further seeds, each with
+401 blocks carrying errors (frames 8 to 408). A block counts as failed when it
+is flagged after start-up or any payload word or count differs.
+
+| Code and rate | Run | Seeds | Blocks with errors | Failed blocks | Block error rate | 400 blocks clean | Target (none over 400 blocks) |
+|---|---|---|---|---|---|---|---|
+| T3, 2.0e-3 | model | 31, 32, 33 | 105,000 | 34, every one flagged, none with a wrong payload bit | 3.2e-4 (1 in 3,090) | with probability 0.88 | missed |
+| T3, 2.0e-3 | RTL | 21, 101 to 123 | 9,624 | 1 (seed 108, a flagged block near frame 386) | 1.0e-4 | 23 of 24 runs | missed |
+| T4, 3.0e-3 | model | 41, 42 | 40,000 | 0 | below 7.5e-5 (95 % bound) | with probability 0.97 or more | met in these blocks |
+| T4, 3.0e-3 | RTL | 22, 201 to 207 | 3,208 | 0 | below 9.3e-4 (95 % bound) | 8 of 8 runs | met in these runs |
+
+The model rows were measured with the following commands:
+
+```
+python3 dv/model/residual_rate.py --code t3 --ber 2e-3 --blocks 45000 --seeds 31 32 --processes 2
+python3 dv/model/residual_rate.py --code t3 --ber 2e-3 --blocks 15000 --seeds 33 --processes 1
+python3 dv/model/residual_rate.py --code t4 --ber 3e-3 --blocks 20000 --seeds 41 42 --processes 2
+```
+
+The RTL rows are the `rx_long_t3_seed*` and `rx_long_t4_seed*` entries of
+`make test-long` (`python3 dv/run_tests.py --lists dv/lists/long rx_long_t3_seed`
+for one code). The flagged T3 blocks of the model had every bit of the block
+correct when it was delivered. The two of seed 33, whose reasons the script
+recorded, were flagged for a nonzero syndrome in their newer pair only, which a
+later pass of the next pair cleared. The model
+takes 17 ms a block in T3 and 21 ms in T4 in one process on an idle machine,
+and 34 to 57 ms on the shared machine that ran these counts. The runs
+`rx_long_t3` and `rx_long_t4` on seeds 11 and 12 were not run again for this
+table.
 
 ## Proofs
 
@@ -276,6 +313,7 @@ layout.
 
 | Item | Reason |
 |---|---|
+| T3 at 2.0e-3 misses the residual-error target (`rx_long_t3_seed108` in `dv/lists/known_failures.txt`) | The model flags about one block in 3,100 after start-up (34 in 105,000), so about one run of 400 consecutive blocks in eight has a flagged block. The RTL flagged one block in 24 runs of 401 blocks. Every block that the model flagged had its own bits correct at delivery, and those whose reasons were recorded were flagged because the syndrome of their newer pair was still nonzero when delivery started. The testbench then stops on its check that flagged words are zero, which the specification asks of marked blocks only. No block was delivered unflagged with a wrong payload bit. See [Residual block error rate](#residual-block-error-rate) |
 | Dense corrections on one store bank skip groups (`rx_decode_dense_skip`, `_eight`, `_two_banks`, `_split`, `rx_decode_deadline_four`, and the four older `rx_decode_deadline_*` cases, all in `dv/lists/known_failures.txt`) | A dense group corrects t bits in each of its eight codewords, all crossing into the 15 codewords that one store bank holds, so it sends 15 updates to that bank, or 30 when half of the bits lie in the column part. The bank applies one update a cycle and its room mark of 9 lets only 7 entries queue, so the router holds and the deadline skips 9, 30, 30, 121 and 4 groups in the five cases named first. Those five passed with the previous store, whose merging pool of 32 entries a bank missed 450 MHz, so they are regressions. A merging FIFO was also run and skipped nearly as many groups (`doc/design_review.rst`, row D6). The data stays correct, because every pass of these tests equals the model run over the groups it issued. Random errors at the target rates and a noisy line lane skip no group, because the store interleave spreads a line lane over 15 banks |
 | Hold slack before placement is slightly negative | `plm_corr_router`, and with it the decode loop, the receive core and the block, has -1.6 ps from a flop to the write data of its input FIFO macros. `plm_wm_bank` had -1.1 ps from `arrive_addr_i` to the macro address, which the hold repair after its clock tree cleared (`make -C syn layout UNIT=plm_wm_bank`). The router has not been laid out, so its hold repair has not been run |
 | Four units and the large ones are not laid out | `make pnr` takes one unit at a time through the stock flow to detailed route. `plm_syn_bank` and `plm_regfile` pass (table above). `plm_rx_ctrl`, `plm_sched`, `plm_wm_bank` and `plm_deframer` have not been run, because a run took up to 139 minutes on the shared machine. `plm_tx_framer` and `plm_bch_dec` would need more memory than one run may use beside other work, and the units past 40,000 cells and the assemblies are laid out by no run (`syn/README.rst`, Units not laid out). Without every unit routed, the block does not pass the sign-off of `make pnr` |
