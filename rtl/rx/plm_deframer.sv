@@ -466,14 +466,20 @@ module plm_deframer
   count_t word_q;
   place_t word_first_q;
   place_t word_last_q;
+  logic word_reached;
   logic word_due;
   logic [1:0] word_depth;
   emit_t emit;
 
+  // Give a zero block a word on every step after its first
+  // Its replay can double-step to catch up, which makes two words due at once, and a word still
+  // waiting when the replay ends would be lost at the context switch. Zero words have no latency
+  // to keep, so they run ahead of the replay instead.
+  assign word_reached = (word_last_q.row < stream_q.row) ||
+      ((word_last_q.row == stream_q.row) && (word_last_q.column <= stream_q.column));
   assign word_due = word_step_q && context_valid_q && (word_q < slot_count(
       context_code_q
-  )) && ((word_last_q.row < stream_q.row) ||
-         ((word_last_q.row == stream_q.row) && (word_last_q.column <= stream_q.column)));
+  )) && (word_reached || (!context_read_q && (word_q != '0)));
   assign word_depth = 2'(stream_q.row - word_first_q.row);
 
   // Find words whose last bit came in the second line word of the aligned word
