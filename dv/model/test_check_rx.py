@@ -110,6 +110,17 @@ def link_cases():
     found = judge(lines)
     expect(not found, f"a correct trace with a slip fails: {found[:1]}")
 
+    # Lose the last word of the marked lock block, its tlast, or move the tlast one word early
+    beats = [index for index, line in enumerate(lines) if line.startswith("X ")]
+    last = next(index for index in beats if lines[index].endswith(" 1 1"))
+    expect(judge(lines[:last] + lines[last + 1:]), "a marked block without its last word passes")
+    untagged = list(lines)
+    untagged[last] = lines[last][:-1] + "0"
+    expect(judge(untagged), "a marked block without tlast passes")
+    early = list(lines)
+    early[beats[beats.index(last) - 1]] = early[beats[beats.index(last) - 1]][:-1] + "1"
+    expect(judge(early[:last] + early[last + 1:]), "a marked block one word short with its tlast passes")
+
     # Kill the line for 2,500 words after the slip, so lock is lost and relock comes too late
     cut = position // frame.W
     dead = build_trace(words[:cut + 1] + [0] * 2500 + words[cut + 1:], slips=[(cut, True)])
