@@ -324,6 +324,18 @@ module plm_tb_line_channel
     add_slip('{position: position, drop: 1'b0, length: 1, traced: 1'b1});
   endfunction
 
+  // Drop a run of bits at a position as one slip, with one slip record
+  function automatic void drop_bits(longint position, int unsigned length);
+    add_slip('{position: position, drop: 1'b1, length: length, traced: 1'b1});
+  endfunction
+
+  // Insert a run of random bits at a position as one slip, with one slip record
+  function automatic void insert_bits(longint position, int unsigned length);
+    for (int unsigned i = 0; i < length; i++) begin
+      add_slip('{position: position + i, drop: 1'b0, length: 1, traced: i == 0});
+    end
+  endfunction
+
   // Drop a run of bits, a jump too far for a slip, without a slip record
   function automatic void jump(longint position, int unsigned length);
     add_slip('{position: position, drop: 1'b1, length: length, traced: 1'b0});

@@ -406,6 +406,141 @@ task automatic test_ctrl_reset_hard();
   rx_run_until(frame_end_edge(last_frame));
 endtask
 
+// Edge at which line word 1 of a transmitted frame reaches the receiver over a channel at offset 0
+function automatic longint ctrl_word1_edge(longint frame);
+  return commit_edge(frame) + COMMIT_LEAD + 2;
+endfunction
+
+// Check the registers and the ports at the first edges after rst_ni ends
+task automatic ctrl_after_hard_reset(longint reset_end);
+  logic [31:0] data;
+  resume_channel_at(reset_end + 1);
+  expect_accept_at = reset_end + 1;
+  read_reg(PLM_REG_RX_STATUS, data);
+  if (last_done != reset_end + 1) fail($sformatf("first access completed at edge %0d", last_done));
+  check_value("RX_STATUS after rst_ni", data, 32'h0);
+  read_reg(PLM_REG_IRQ_STATUS, data);
+  check_value("IRQ_STATUS after rst_ni", data, 32'h0);
+  read_reg(PLM_REG_RX_PASSES, data);
+  check_value("RX_PASSES after rst_ni", data, 32'(PLM_RX_PASSES_RESET));
+  read_counters();
+  write_reg(PLM_REG_IRQ_ENABLE, IRQ_ALL);
+endtask
+
+// Pulse rst_ni low for one edge, then for two, in mid-period while blocks are delivered
+task automatic test_ctrl_reset_hard_short();
+  longint last_frame = 22;
+  longint fall_edge;
+  longint reset_end;
+  max_edges = (2 * 14 + last_frame + 4) * FRAME_EDGES;
+  write_reg(PLM_REG_IRQ_ENABLE, IRQ_ALL);
+  rx_start(PLM_CODE_T4, 5, 0, 0.0, 0);
+  u_trace.metadata("ctrl_end_to_end", "1");
+  u_trace.metadata("ctrl_exact_snapshots", "0");
+
+  for (int unsigned low_edges = 1; low_edges <= 2; low_edges++) begin
+    // Let the receiver lock and deliver, then pick the first low edge 250 to 380 cycles into a period
+    rx_run_until(commit_edge(12));
+    snapshot_counters(CNT_SNAPSHOT);
+    fall_edge = ctrl_word1_edge(13) + random_offset(260, 370);
+    rx_run_until(fall_edge - 1);
+
+    // Hold the line back across the reset so that a word arrives at the first edge after it
+    u_channel.pause_output(1'b1);
+    hard_reset_pulse(low_edges, reset_end);
+    $display("[%0d] rst_ni fell %0d cycles after line word 1 of frame 13 and was low at %0d edge(s)",
+             edge_count, fall_edge - ctrl_word1_edge(13), low_edges);
+    if (reset_end != fall_edge + low_edges) begin
+      fail($sformatf("rst_ni low from edge %0d to %0d, wanted %0d edge(s) from %0d", fall_edge,
+                     reset_end - 1, low_edges, fall_edge));
+    end
+    ctrl_after_hard_reset(reset_end);
+  end
+
+  // Relock and deliver in T3, then take an exact snapshot
+  rx_run_until(commit_edge(last_frame));
+  exact_snapshot_at(commit_edge(last_frame) + 10);
+  rx_run_until(frame_end_edge(last_frame));
+endtask
+
+// Hold the receiver in soft reset for two edges shortly after line word 1 of a block, three times
+task automatic test_ctrl_reset_rx_short();
+  localparam int unsigned Rounds = 3;
+  localparam longint RoundFrames = 13;
+  longint last_frame = Rounds * RoundFrames + 14;
+  longint frame;
+  longint set_edge;
+  longint reset_end;
+  logic [31:0] data;
+  max_edges = (last_frame + 4) * FRAME_EDGES;
+  write_reg(PLM_REG_IRQ_ENABLE, IRQ_ALL);
+  rx_start(PLM_CODE_T4, 5, 0, 0.0, 0);
+  u_trace.metadata("ctrl_end_to_end", "1");
+  u_trace.metadata("ctrl_exact_snapshots", "0");
+
+  for (int unsigned round = 0; round < Rounds; round++) begin
+    // Set rx_reset up to 20 cycles after word 1 of a block arrives and clear it with the next access
+    frame = longint'(round + 1) * RoundFrames;
+    set_edge = ctrl_word1_edge(frame) + random_offset(1, 20);
+    rx_run_until(set_edge - 20);
+    snapshot_counters(CNT_SNAPSHOT);
+    write_at(set_edge, PLM_REG_CTRL, CTRL_RX_RESET);
+    write_reg(PLM_REG_CTRL, 32'h0);
+    reset_end = last_done + 1;
+    if (reset_end != set_edge + 3) fail($sformatf("rx_reset cleared at edge %0d", last_done));
+    $display("[%0d] rx_reset set %0d cycles after line word 1 of frame %0d, held at edges %0d and %0d",
+             last_done, set_edge - ctrl_word1_edge(frame), frame, set_edge + 1, set_edge + 2);
+
+    // Access at the first edge after the reset, with a line word arriving there
+    read_reg(PLM_REG_RX_STATUS, data);
+    if (last_done != reset_end + 1) fail($sformatf("read completed at edge %0d", last_done));
+    check_value("RX_STATUS after the receive soft reset", data, 32'h0);
+    read_reg(PLM_REG_RX_PASSES, data);
+    check_value("RX_PASSES after the receive soft reset", data, 32'h5);
+  end
+
+  // Relock and deliver, then take an exact snapshot
+  rx_run_until(commit_edge(last_frame - 1));
+  exact_snapshot_at(commit_edge(last_frame - 1) + 10);
+  rx_run_until(frame_end_edge(last_frame));
+endtask
+
+// Hold the transmitter in soft reset for two edges shortly after line word 1 of a frame
+task automatic test_ctrl_reset_tx_short();
+  longint last_frame = 24;
+  longint set_edge;
+  logic [31:0] data;
+  max_edges = (14 + last_frame + 4) * FRAME_EDGES;
+  write_reg(PLM_REG_IRQ_ENABLE, IRQ_ALL);
+  rx_start(PLM_CODE_T4, 5, 0, 0.0, 0);
+  u_trace.metadata("ctrl_end_to_end", "1");
+  u_trace.metadata("ctrl_exact_snapshots", "0");
+  rx_run_until(commit_edge(12));
+  snapshot_counters(CNT_SNAPSHOT);
+
+  // Set tx_reset up to 20 cycles after word 1 of the frame leaves and clear it with the next access
+  set_edge = commit_edge(13) + COMMIT_LEAD + 1 + random_offset(1, 20);
+  rx_run_until(set_edge - 20);
+  write_at(set_edge, PLM_REG_CTRL, CTRL_TX_RESET);
+  tx_hold_from = last_done + 1;
+  tx_start = NEVER;
+  soft_reset_off();
+  if (tx_start != set_edge + 3) fail($sformatf("tx_reset cleared at edge %0d", tx_start - 1));
+
+  // Client word and register read at the first edge after the reset
+  expect_accept_at = tx_start + 1;
+  read_reg(PLM_REG_TX_STATUS, data);
+  if (last_done != tx_start + 1) fail($sformatf("read completed at edge %0d", last_done));
+  check_value("TX_STATUS after the transmit soft reset", data & ~(32'(1) << STATUS_REFUSED),
+              32'(PLM_CODE_T4) << 2 | 32'(PLM_CODE_T4) << 3);
+  read_only(PLM_REG_RX_STATUS);
+
+  // Relock on the restarted line, then take an exact snapshot
+  rx_run_until(commit_edge(last_frame - 1));
+  exact_snapshot_at(commit_edge(last_frame - 1) + 10);
+  rx_run_until(frame_end_edge(last_frame));
+endtask
+
 // Bit of a transmitted frame that reaches the receiver about 200 cycles into the pass of its period
 localparam int unsigned MID_PASS_WORD = 200;
 
@@ -481,6 +616,9 @@ task automatic run_ctrl_test(string name, output bit found);
     "ctrl_reset_tx": test_ctrl_reset_tx();
     "ctrl_reset_rx": test_ctrl_reset_rx();
     "ctrl_reset_hard": test_ctrl_reset_hard();
+    "ctrl_reset_hard_short": test_ctrl_reset_hard_short();
+    "ctrl_reset_rx_short": test_ctrl_reset_rx_short();
+    "ctrl_reset_tx_short": test_ctrl_reset_tx_short();
     "ctrl_slip_mid_pass_t3": test_ctrl_slip_mid_pass(PLM_CODE_T3, 2.0e-3);
     "ctrl_slip_mid_pass_t4": test_ctrl_slip_mid_pass(PLM_CODE_T4, 3.0e-3);
     "ctrl_loss_mid_pass_t3": test_ctrl_loss_mid_pass(PLM_CODE_T3, 2.0e-3);

@@ -382,6 +382,73 @@ task automatic test_link_slip_pending();
                   (32'(PLM_CODE_T4) << LINK_RX_CODE) | 32'h1);
 endtask
 
+// Transmitted frame that the receiver takes as its lock block on a loopback from power-up
+localparam longint LINK_LOCK_FRAME = 2;
+
+// Drop or insert a run of up to 8 bits inside the frame of block B(k), so the slip is declared at B(k+1)
+function automatic void link_slip_in_block(longint block, bit drop, int unsigned length);
+  longint frame = LINK_LOCK_FRAME + block;
+  longint in_frame = longint'(PLM_OH_BITS) +
+      longint'(random_below(random_state, 32'(LINK_FRAME_BITS - PLM_OH_BITS - PLM_W)));
+  longint position = link_bit(frame, in_frame);
+  if (drop) begin
+    u_channel.drop_bits(position, length);
+    link_shift -= longint'(length);
+  end else begin
+    u_channel.insert_bits(position, length);
+    link_shift += longint'(length);
+  end
+  link_slips++;
+  $display("[%0d] slip: %0d bits %s at bit %0d of B(%0d), B(%0d) starts at bit %0d of line word %0d",
+           edge_count, length, drop ? "dropped" : "inserted", in_frame, block, block + 1,
+           link_bit(frame + 1, 0) % PLM_W, link_word(frame + 1, 0));
+endfunction
+
+// Slips that pull the next block into the last line word of a period while a marked block is
+// delivered: the lock block, then a slip block and a flushed block, each with its own drop
+task automatic test_link_slip_marked(plm_code_e code);
+  localparam int unsigned Rounds = 3;
+  longint drop_blocks[Rounds] = '{7, 19, 29};
+  longint insert_blocks[Rounds] = '{0, 11, 23};
+  longint last_frame = LINK_LOCK_FRAME + 29 + 14;
+  int unsigned drops[Rounds];
+  int unsigned pool[$];
+  int unsigned index;
+  int unsigned insert;
+  longint first_word;
+  link_limit(last_frame, 0);
+
+  // Draw distinct drop lengths and a start offset below the first
+  for (int unsigned length = 1; length <= 8; length++) pool.push_back(length);
+  for (int unsigned round = 0; round < Rounds; round++) begin
+    index = random_below(random_state, pool.size());
+    drops[round] = pool[index];
+    pool.delete(index);
+  end
+  link_shift = longint'(random_below(random_state, drops[0]));
+  link_start_offset = int'(link_shift);
+  $display("[%0d] drops of %0d, %0d and %0d bits, line offset %0d", edge_count, drops[0], drops[1],
+           drops[2], link_start_offset);
+
+  // Bring the frame back to the first line word of its own with an insert before each later drop
+  for (int unsigned round = 0; round < Rounds; round++) begin
+    if (round != 0) begin
+      insert = -int'(link_shift) +
+          random_below(random_state, int'(drops[round]) - int'(link_shift) > 8 ?
+                       9 + int'(link_shift) : drops[round]);
+      link_slip_in_block(insert_blocks[round], 1'b0, insert);
+    end
+    first_word = link_word(LINK_LOCK_FRAME + drop_blocks[round], 0);
+    link_slip_in_block(drop_blocks[round], 1'b1, drops[round]);
+    if (link_word(LINK_LOCK_FRAME + drop_blocks[round] + 1, 0) != first_word + PLM_WORDS - 1) begin
+      fail($sformatf("B(%0d) does not start in the last line word of the period of B(%0d)",
+                     drop_blocks[round] + 1, drop_blocks[round]));
+    end
+  end
+  link_start(code, link_start_offset, 0.0, 1'b1);
+  link_finish_slips(last_frame);
+endtask
+
 // Count the losses of lock seen by link_run
 int unsigned link_losses = 0;
 bit link_was_locked = 1'b0;
@@ -931,6 +998,8 @@ task automatic run_link_test(string name, output bit found);
     "rx_slip_word_edge": test_link_slip_word_edge();
     "rx_slip_random": test_link_slip_random();
     "rx_slip_pending": test_link_slip_pending();
+    "rx_slip_marked_t4": test_link_slip_marked(PLM_CODE_T4);
+    "rx_slip_marked_t3": test_link_slip_marked(PLM_CODE_T3);
     "rx_loss_relock": test_link_loss_relock();
     "rx_false_frame": test_link_false_frame();
     "rx_align_relock": test_link_align_relock();
