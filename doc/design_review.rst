@@ -77,10 +77,15 @@ First review
        cycle.
      - serious
      - Delivery starts at each slot's arrival stamp plus a constant, and the
-       marked block of the slip absorbs the short or long period.
+       marked block of the slip absorbs the short or long period. The zero
+       words of a marked block are scheduled one a step ahead of its replay,
+       because a double step near the end of the block left a word waiting
+       when the context switched.
      - ``rx_framer`` (slips of one and eight bits), ``rx_slip_word_edge``
        (drops and inserts at word offsets 0 and 511, every unmarked word at
-       3,179 cycles), ``rx_slip_random``
+       3,179 cycles), ``rx_slip_random``, ``rx_slip_marked_t3`` and
+       ``rx_slip_marked_t4`` (a period that ends a word early while the lock
+       block, a slip block and a flushed block are delivered)
    * - R8
      - A miscorrection after delivery makes a departing pair nonzero, and the
        block that already left would be flagged.
