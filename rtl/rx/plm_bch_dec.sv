@@ -81,8 +81,13 @@ module plm_bch_dec
   assign tag_o   = tag_q[PLM_DEC_LATENCY-1];
 
   // Check the freeze and the result encoding
-  `PLM_ASSERT(freeze_holds_valid, clk_i, rst_ni, !enable_i |=> $stable(valid_o))
-  `PLM_ASSERT(freeze_holds_result, clk_i, rst_ni, !enable_i |=> $stable(result_o) && $stable(tag_o))
+  `PLM_RESET_AGE(reset_age_q, clk_i, rst_ni)
+
+  `PLM_ASSERT(freeze_holds_valid, clk_i, rst_ni, `PLM_RESET_HELD(reset_age_q, 1) && $past
+                                                 (!enable_i) |-> $stable(valid_o))
+  `PLM_ASSERT(freeze_holds_result, clk_i, rst_ni, `PLM_RESET_HELD(reset_age_q, 1) && $past
+                                                  (!enable_i) |-> $stable(result_o) && $stable
+                                                  (tag_o))
   `PLM_ASSERT(status_legal, clk_i, rst_ni,
               valid_o |-> result_o.status inside {PLM_DEC_CLEAN, PLM_DEC_CORRECTED, PLM_DEC_FAILED})
   `PLM_ASSERT(

@@ -357,7 +357,11 @@ module plm_rx_core
   end
 
   // The deframer delays its reads by the same latency to meet arrival in step
-  `PLM_ASSERT(RowsTrailWords, clk_i, rst_ni, word.valid |-> ##PLM_RX_ROW_LATENCY rows[0].valid)
+  `PLM_RESET_AGE(reset_age_q, clk_i, rst_ni)
+
+  `PLM_ASSERT(RowsTrailWords, clk_i, rst_ni, `PLM_RESET_HELD(reset_age_q, PLM_RX_ROW_LATENCY)
+                                             && $past(word.valid, PLM_RX_ROW_LATENCY)
+                                             |-> rows[0].valid)
   `PLM_ASSERT(NoRowWithoutWord, clk_i, rst_ni, !word.valid |-> ##PLM_RX_ROW_LATENCY !rows[0].valid)
   `PLM_ASSERT(CorrBacklogNeverSaturates, clk_i, rst_ni, !ones_next[CorrW] && !zeros_next[CorrW])
   `PLM_ASSERT(FailedDrainedBeforeNext, clk_i, rst_ni, summary_valid |-> failed_left_q <= IncMax)
@@ -365,7 +369,8 @@ module plm_rx_core
               decode_updates_q[0].valid && decode_updates_q[0].codeword == '0 |-> !awaiting_q)
   `PLM_ASSERT(HeldUpdateAlone, clk_i, rst_ni, held_q |-> !syn_updates[0].valid)
   `PLM_ASSERT(BoundaryOncePerBlock, clk_i, rst_ni, boundary |-> awaiting_q)
-  `PLM_ASSERT(RowZeroWithWordZero, clk_i, rst_ni,
-              word.valid && word.index == '0 |-> ##PLM_RX_ROW_LATENCY row_start)
+  `PLM_ASSERT(RowZeroWithWordZero, clk_i, rst_ni, `PLM_RESET_HELD(reset_age_q, PLM_RX_ROW_LATENCY)
+                                                  && $past(word.valid && word.index == '0,
+                                                           PLM_RX_ROW_LATENCY) |-> row_start)
 
 endmodule

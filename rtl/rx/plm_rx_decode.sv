@@ -234,7 +234,10 @@ module plm_rx_decode
   `PLM_ASSERT(PairAfterPreviousRetired, clk_i, rst_ni,
               issue && issue_group == '0 |-> inflight_q == '0)
   `PLM_ASSERT(LoopEmptyMeansNoneInFlight, clk_i, rst_ni, loop_empty |-> inflight_q == '0)
-  `PLM_ASSERT(ReadAfterIssue, clk_i, rst_ni, issue |-> ##PLM_STORE_READ_LATENCY read_valid)
+  `PLM_RESET_AGE(reset_age_q, clk_i, rst_ni)
+
+  `PLM_ASSERT(ReadAfterIssue, clk_i, rst_ni, `PLM_RESET_HELD(reset_age_q, PLM_STORE_READ_LATENCY)
+                                             && $past(issue, PLM_STORE_READ_LATENCY) |-> read_valid)
   `PLM_ASSERT(NoReadWithoutIssue, clk_i, rst_ni, !issue |-> ##PLM_STORE_READ_LATENCY !read_valid)
   `PLM_ASSERT(SummaryAfterBoundary, clk_i, rst_ni, boundary_i |=> !summary_taken)
 

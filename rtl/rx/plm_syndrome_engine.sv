@@ -364,12 +364,10 @@ module plm_syndrome_engine
               PLM_CW_LEN - 1 - int'(stage1_row_q[0]))))
 
   // Output lanes
-  // A reset shorter than the pipeline empties it, so the rows of words taken
-  // before that reset never come out.
-  `PLM_ASSERT(FixedRowLatency, clk_i, rst_ni, $past(rst_ni, 1) && $past(rst_ni, 2) && $past(rst_ni,
-                                                                                            3)
+  `PLM_RESET_AGE(reset_age_q, clk_i, rst_ni)
+
+  `PLM_ASSERT(FixedRowLatency, clk_i, rst_ni, `PLM_RESET_HELD(reset_age_q, RowLatency - 1)
                                               |-> row_o[0].valid == $past(accept, RowLatency - 1))
-  `PLM_ASSERT_INIT(ResetWindowCoversLatency, RowLatency == 5)
   `PLM_ASSERT(OutputLaneOrder, clk_i, rst_ni,
               row_o[1].valid |-> row_o[0].valid && (row_o[1].row == row_o[0].row + 1'b1))
 

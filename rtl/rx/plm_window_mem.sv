@@ -270,12 +270,16 @@ module plm_window_mem
     end
   end
 
+  `PLM_RESET_AGE(reset_age_q, clk_i, rst_ni)
+
   `PLM_ASSERT(NoBankCollision, clk_i, rst_ni, collision == '0)
   `PLM_ASSERT(ArrivalSlotSettled, clk_i, rst_ni, arrival_active |-> settled_o[arrive_slot_i])
   `PLM_ASSERT(NoFlipIntoArrival, clk_i, rst_ni, !flip_into_arrival)
   `PLM_ASSERT(FlipInOwnBank, clk_i, rst_ni, !flip_wrong_bank)
   `PLM_ASSERT(IndexInRange, clk_i, rst_ni, !bad_index)
-  `PLM_ASSERT(ReadLatency, clk_i, rst_ni, read_valid_o == $past(read_valid_i, PLM_WM_READ_LATENCY))
+  `PLM_ASSERT(ReadLatency, clk_i, rst_ni, `PLM_RESET_HELD(reset_age_q, PLM_WM_READ_LATENCY)
+                                          |-> read_valid_o == $past(read_valid_i,
+                                                                    PLM_WM_READ_LATENCY))
 
 `ifndef SYNTHESIS
   // Check settled_o against the recount of every bank
@@ -296,7 +300,8 @@ module plm_window_mem
   end
 
   `PLM_ASSERT(SettledMeansEmpty, clk_i, rst_ni, (settled_o & ~scan_clear) == '0)
-  `PLM_ASSERT(SettledExact, clk_i, rst_ni, settled_o == $past(scan_clear & ~incoming))
+  `PLM_ASSERT(SettledExact, clk_i, rst_ni, `PLM_RESET_HELD(reset_age_q, 1) |-> settled_o == $past
+                                           (scan_clear & ~incoming))
 `endif
 
   `PLM_ASSERT_INIT(BanksMatch, PLM_FLIP_BANKS == PLM_WM_BANKS)
