@@ -525,14 +525,17 @@ module plm_regfile
   `PLM_COVER(cnt_saturation, clk_i, rst_ni, cnt_reached_max != '0)
 
   // Check APB protocol
+  `PLM_RESET_AGE(reset_age_q, clk_i, rst_ni)
+
   `PLM_ASSERT(ApbEnableNeedsSelect, clk_i, rst_ni, apb_penable_i |-> apb_psel_i)
   `PLM_ASSERT(ApbAccessFollowsSetup, clk_i, rst_ni, (apb_psel_i && apb_penable_i) |-> $past
                                                     (apb_psel_i && !apb_penable_i))
-  `PLM_ASSERT(ApbSetupLeadsToAccess, clk_i, rst_ni, setup |=> (apb_psel_i && apb_penable_i))
+  `PLM_ASSERT(ApbSetupLeadsToAccess, clk_i, rst_ni, `PLM_RESET_HELD(reset_age_q, 1) && $past(setup)
+                                                    |-> apb_psel_i && apb_penable_i)
   `PLM_ASSERT(ApbStableInAccess, clk_i, rst_ni, (apb_psel_i && apb_penable_i) |-> ($stable
                                                 (apb_paddr_i) && $stable(apb_pwrite_i) && $stable
                                                 (apb_pwdata_i) && $stable(apb_pstrb_i)))
-  `PLM_ASSERT(ReadyAfterReset, clk_i, rst_ni, $past(rst_ni) |-> apb_pready_o)
+  `PLM_ASSERT(ReadyAfterReset, clk_i, rst_ni, `PLM_RESET_HELD(reset_age_q, 1) |-> apb_pready_o)
   `PLM_ASSERT(ErrorOnlyInAccess, clk_i, rst_ni, apb_pslverr_o |-> (apb_psel_i && apb_penable_i))
   `PLM_ASSERT(ReadDataOnlyInRead, clk_i, rst_ni, !read_access |-> apb_prdata_o == '0)
 
@@ -550,10 +553,11 @@ module plm_regfile
 
   // Check register invariants
   `PLM_ASSERT(PassesLegal, clk_i, rst_ni, passes_q <= PassesMax && passes_active_q <= PassesMax)
-  `PLM_ASSERT(IrqStatusSticky, clk_i, rst_ni, !write_irq_status |=> (irq_status_q & $past
+  `PLM_ASSERT(IrqStatusSticky, clk_i, rst_ni, `PLM_RESET_HELD(reset_age_q, 1) && $past
+                                              (!write_irq_status) |-> (irq_status_q & $past
                                               (irq_status_q)) == $past(irq_status_q))
-  `PLM_ASSERT(IrqFollowsStatus, clk_i, rst_ni, $past(rst_ni) |-> irq_o == $past
-                                               (|(irq_status_q & irq_enable_q)))
+  `PLM_ASSERT(IrqFollowsStatus, clk_i, rst_ni, `PLM_RESET_HELD(reset_age_q, 1)
+                                               |-> irq_o == $past(|(irq_status_q & irq_enable_q)))
 
 `ifndef SYNTHESIS
   // Change nothing but the refused flag on a refused transmit write
@@ -609,8 +613,13 @@ module plm_regfile
   // Check counters
   for (genvar cnt = 0; cnt < PLM_CNT_COUNT; cnt++) begin : g_counter_check
     `PLM_ASSERT(CounterHoldsMax, clk_i, rst_ni,
-                (live_q[cnt] == CntMax && !cnt_clear) |=> live_q[cnt] == CntMax)
-    `PLM_ASSERT(CounterNeverFalls, clk_i, rst_ni, !cnt_clear |=> live_q[cnt] >= $past(live_q[cnt]))
+                `PLM_RESET_HELD(reset_age_q, 1)
+                && $past(
+                    live_q[cnt] == CntMax && !cnt_clear
+                ) |-> live_q[cnt] == CntMax)
+    `PLM_ASSERT(
+        CounterNeverFalls, clk_i, rst_ni,
+        `PLM_RESET_HELD(reset_age_q, 1) && $past(!cnt_clear) |-> live_q[cnt] >= $past(live_q[cnt]))
   end
 
 endmodule

@@ -429,7 +429,10 @@ module plm_stair_encoder
   end
 
   // Line output
-  `PLM_ASSERT(LineContinuous_A, clk_i, rst_ni, line_valid_o |=> line_valid_o)
+  `PLM_RESET_AGE(reset_age_q, clk_i, rst_ni)
+
+  `PLM_ASSERT(LineContinuous_A, clk_i, rst_ni, `PLM_RESET_HELD(reset_age_q, 1) && $past
+                                               (line_valid_o) |-> line_valid_o)
   `PLM_ASSERT(OutPhase_A, clk_i, rst_ni, stage3_valid_q[0] |-> out_phase != PhaseWidth'(1))
   `PLM_COVER(CodeChange_C, clk_i, rst_ni,
              row_i[0].valid && row_i[0].first && row_i[0].code != block_code_q)
