@@ -25,7 +25,6 @@ module plm_tb_apb_master
 
   longint unsigned random_state = 64'h1;
   logic            irq_last = 1'b0;
-  logic            rst_last = 1'b0;
   bit              bus_owned = 1'b0;
 
   initial begin
@@ -106,10 +105,11 @@ module plm_tb_apb_master
       trace_put(TRACE_Q, $sformatf("Q %0d %0d", edge_i, irq_i));
     end
     irq_last <= irq_i;
-    rst_last <= rst_ni;
   end
 
   // Require zero wait states from the edge after the reset ends
-  `PLM_ASSERT(pready_outside_reset, clk_i, rst_ni, rst_last |-> apb_pready_i)
+  `PLM_RESET_AGE(reset_age_q, clk_i, rst_ni)
+
+  `PLM_ASSERT(pready_outside_reset, clk_i, rst_ni, `PLM_RESET_HELD(reset_age_q, 1) |-> apb_pready_i)
 
 endmodule

@@ -379,7 +379,10 @@ module tb_top;
   // Hold a word until it is taken
   logic client_waiting;
   assign client_waiting = tx_client_tvalid && !tx_client_tready;
-  `PLM_ASSERT(client_stable, clk, rst_n, client_waiting |=> $stable(tx_client_tdata))
+  `PLM_RESET_AGE(reset_age_q, clk, rst_n)
+
+  `PLM_ASSERT(client_stable, clk, rst_n, `PLM_RESET_HELD(reset_age_q, 1) && $past(client_waiting)
+                                         |-> $stable(tx_client_tdata))
 
   // Test sequences
   `include "tb_top_tests.svh"

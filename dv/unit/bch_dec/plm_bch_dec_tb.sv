@@ -247,10 +247,13 @@ module plm_bch_dec_tb;
   assign expected_edge = fifo_edge[fifo_head[FIFO_W-1:0]];
 
   // Check order, latency and freeze
+  `PLM_RESET_AGE(reset_age_q, clk, rst_n)
+
   `PLM_ASSERT(result_in_order, clk, rst_n, enable && valid_out |-> tag_out == expected_tag)
   `PLM_ASSERT(result_latency, clk, rst_n,
               enable && valid_out |-> enabled_edges - expected_edge == PLM_DEC_LATENCY)
-  `PLM_ASSERT(freeze_holds_output, clk, rst_n, !enable |=> $stable(valid_out) && $stable(tag_out)
+  `PLM_ASSERT(freeze_holds_output, clk, rst_n, `PLM_RESET_HELD(reset_age_q, 1) && $past(!enable)
+                                               |-> $stable(valid_out) && $stable(tag_out)
                                                && $stable(result_out))
   `PLM_ASSERT(nothing_without_input, clk, rst_n, valid_out |-> fifo_head != fifo_tail)
   `PLM_ASSERT(in_flight_bound, clk, rst_n, (FIFO_W + 1)'(fifo_tail - fifo_head) <= PLM_DEC_LATENCY)
