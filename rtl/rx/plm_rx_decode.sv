@@ -239,6 +239,7 @@ module plm_rx_decode
   `PLM_ASSERT(ReadAfterIssue, clk_i, rst_ni, `PLM_RESET_HELD(reset_age_q, PLM_STORE_READ_LATENCY)
                                              && $past(issue, PLM_STORE_READ_LATENCY) |-> read_valid)
   `PLM_ASSERT(NoReadWithoutIssue, clk_i, rst_ni, !issue |-> ##PLM_STORE_READ_LATENCY !read_valid)
-  `PLM_ASSERT(SummaryAfterBoundary, clk_i, rst_ni, boundary_i |=> !summary_taken)
+  `PLM_ASSERT(SummaryAfterBoundary, clk_i, rst_ni, `PLM_RESET_HELD(reset_age_q, 1) && $past
+                                                   (boundary_i) |-> !summary_taken)
 
 endmodule
