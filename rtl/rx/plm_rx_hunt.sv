@@ -221,7 +221,6 @@ module plm_rx_hunt
   `PLM_PROVE(LockOnThirdGoodFrame, clk_i, rst_ni, !step_i || lock_lanes_d == ref_lock)
 
   // Hold every register between steps, so a line gap cannot change a run
-  logic                            past_valid_q;
   logic                            past_step_q;
   logic         [       AddrW-1:0] past_read_addr_q;
   logic         [       AddrW-1:0] past_run_addr_q;
@@ -232,10 +231,7 @@ module plm_rx_hunt
   run_entries_t                    past_runs_q;
   logic         [PLM_RX_LANES-1:0] past_lock_lanes_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) past_valid_q <= 1'b0;
-    else past_valid_q <= 1'b1;
-  end
+  `PLM_RESET_AGE(reset_age_q, clk_i, rst_ni)
 
   always_ff @(posedge clk_i) begin
     past_step_q       <= step_i;
@@ -250,8 +246,8 @@ module plm_rx_hunt
   end
 
   `PLM_PROVE(
-      HoldBetweenSteps, clk_i, rst_ni,
-      !past_valid_q || past_step_q || (read_addr_q == past_read_addr_q && run_addr_q == past_run_addr_q && write_addr_q == past_write_addr_q && filled_q == past_filled_q && read_valid_q == past_read_valid_q && read_word == past_read_data_q && runs_q == past_runs_q && lock_lanes_q == past_lock_lanes_q))
+      HoldBetweenSteps, clk_i, rst_ni, !`PLM_RESET_HELD(reset_age_q, 1)
+      || past_step_q || (read_addr_q == past_read_addr_q && run_addr_q == past_run_addr_q && write_addr_q == past_write_addr_q && filled_q == past_filled_q && read_valid_q == past_read_valid_q && read_word == past_read_data_q && runs_q == past_runs_q && lock_lanes_q == past_lock_lanes_q))
 `endif
 
 endmodule

@@ -562,7 +562,6 @@ module plm_regfile
 `ifndef SYNTHESIS
   // Change nothing but the refused flag on a refused transmit write
   logic                      tx_refused;
-  logic                      past_valid_q;
   logic                      past_refused_q;
   logic                      past_block_start_q;
   logic                      past_rx_reset_q;
@@ -576,11 +575,6 @@ module plm_regfile
   logic                      past_irq_pending_q;
 
   assign tx_refused = tx_refused_here || tx_stat_i.refused;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) past_valid_q <= 1'b0;
-    else past_valid_q <= 1'b1;
-  end
 
   always_ff @(posedge clk_i) begin
     past_refused_q       <= tx_refused;
@@ -597,17 +591,17 @@ module plm_regfile
   end
 
   `PLM_PROVE(
-      RefusedChangesNothing, clk_i, rst_ni,
-      !past_valid_q || !past_refused_q || (code_next_q == past_code_next_q && switch_at_q == past_switch_at_q && inject_row_q == past_inject_row_q && inject_col_q == past_inject_col_q && tx_reset_q == past_tx_reset_q && passes_q == past_passes_q))
-  `PLM_PROVE(RefusedSetsFlag, clk_i, rst_ni,
-             !past_valid_q || !past_refused_q || irq_status_q[PLM_IRQ_TX_REFUSED])
+      RefusedChangesNothing, clk_i, rst_ni, !`PLM_RESET_HELD(reset_age_q, 1)
+      || !past_refused_q || (code_next_q == past_code_next_q && switch_at_q == past_switch_at_q && inject_row_q == past_inject_row_q && inject_col_q == past_inject_col_q && tx_reset_q == past_tx_reset_q && passes_q == past_passes_q))
+  `PLM_PROVE(RefusedSetsFlag, clk_i, rst_ni, !`PLM_RESET_HELD(reset_age_q, 1)
+             || !past_refused_q || irq_status_q[PLM_IRQ_TX_REFUSED])
   `PLM_PROVE(RefusedWithoutError, clk_i, rst_ni, !tx_refused || !apb_pslverr_o)
-  `PLM_PROVE(IrqOneEdgeBehind, clk_i, rst_ni, !past_valid_q || irq_o == past_irq_pending_q)
+  `PLM_PROVE(IrqOneEdgeBehind, clk_i, rst_ni, !`PLM_RESET_HELD(reset_age_q, 1)
+             || irq_o == past_irq_pending_q)
 
   // Commit the pass count only at a receive block boundary
-  `PLM_PROVE(
-      PassesAtBlockStart, clk_i, rst_ni,
-      !past_valid_q || past_block_start_q || past_rx_reset_q || passes_active_q == past_passes_active_q)
+  `PLM_PROVE(PassesAtBlockStart, clk_i, rst_ni, !`PLM_RESET_HELD(reset_age_q, 1)
+             || past_block_start_q || past_rx_reset_q || passes_active_q == past_passes_active_q)
 `endif
 
   // Check counters

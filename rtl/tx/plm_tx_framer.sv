@@ -484,15 +484,8 @@ module plm_tx_framer
   logic                        past_armed_q;
   logic      [  PLM_ROW_W-1:0] past_inject_row_q;
   logic      [  PLM_ROW_W-1:0] past_inject_col_q;
-  logic                        past_valid_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      past_valid_q <= 1'b0;
-    end else begin
-      past_valid_q <= 1'b1;
-    end
-  end
+  `PLM_RESET_AGE(reset_age_q, clk_i, rst_ni)
 
   always_ff @(posedge clk_i) begin
     past_commit_q        <= commit;
@@ -513,14 +506,14 @@ module plm_tx_framer
   end
 
   `PLM_PROVE(
-      CommitOnlyAtBoundary, clk_i, rst_ni,
-      !past_valid_q || past_commit_q || (code_q == past_code_q && frame_field_q == past_field_q && frame_flip_q == past_flip_q && frame_flip_row_q == past_flip_row_q && frame_flip_col_q == past_flip_col_q))
+      CommitOnlyAtBoundary, clk_i, rst_ni, !`PLM_RESET_HELD(reset_age_q, 1)
+      || past_commit_q || (code_q == past_code_q && frame_field_q == past_field_q && frame_flip_q == past_flip_q && frame_flip_row_q == past_flip_row_q && frame_flip_col_q == past_flip_col_q))
   `PLM_PROVE(
-      RefusedSwitchChangesNothing, clk_i, rst_ni,
-      !past_valid_q || !past_switch_refuse_q || (pending_q == (past_pending_q && !past_switched_q) && switch_at_q == past_switch_at_q && new_code_q == past_new_code_q))
+      RefusedSwitchChangesNothing, clk_i, rst_ni, !`PLM_RESET_HELD(reset_age_q, 1)
+      || !past_switch_refuse_q || (pending_q == (past_pending_q && !past_switched_q) && switch_at_q == past_switch_at_q && new_code_q == past_new_code_q))
   `PLM_PROVE(
-      RefusedInjectChangesNothing, clk_i, rst_ni,
-      !past_valid_q || !past_inject_refuse_q || (inject_armed_q == (past_armed_q && !past_commit_q) && inject_row_q == past_inject_row_q && inject_col_q == past_inject_col_q))
+      RefusedInjectChangesNothing, clk_i, rst_ni, !`PLM_RESET_HELD(reset_age_q, 1)
+      || !past_inject_refuse_q || (inject_armed_q == (past_armed_q && !past_commit_q) && inject_row_q == past_inject_row_q && inject_col_q == past_inject_col_q))
   `PLM_PROVE(
       InjectRangeRule, clk_i, rst_ni,
       inject_refuse == (req_i.inject_wr && (32'(inject_row) >= PLM_N || 32'(inject_col) >= PLM_N)))
