@@ -37,6 +37,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Time the clear and preset arcs in every flow stage
+# The platform sets this hook as well, so it is overridden, and the project script sources the
+# platform's own.
+override export PLATFORM_TCL = $(PLM_ROOT)/syn/flow_settings.tcl
+
 # Set the floorplan for the layout runs
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60

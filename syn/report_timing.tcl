@@ -15,10 +15,9 @@ if {![dict exists $stage_files $stage]} {
 lassign [dict get $stage_files $stage] design_file sdc_file
 load_design $design_file $sdc_file
 
-# Time data pins only before placement
+# Time the final layout with the parasitics the flow extracted from its wires
 # The reset net is still unbuffered after synthesis, so recovery and removal checks would only
 # report its slew. They are checked from placement on.
-# Time the final layout with the parasitics the flow extracted from its wires
 if {$stage eq "synth"} {
   sta::set_recovery_removal_checks_enabled 0
 } elseif {$stage eq "final"} {
@@ -116,8 +115,41 @@ proc worst_paths {delay corner count} {
   return [list [get_property [lindex $path_ends 0] slack] $lines]
 }
 
+# Time the clear and preset arcs
+# Before placement the worst slacks are those of the data paths, and the paths through the
+# unbuffered reset net are reported on their own. From placement on they count in the worst
+# slacks as well.
+proc set_clear_arcs {enabled} {
+  set ::sta_preset_clear_arcs_enabled $enabled
+}
+
+set_clear_arcs [expr {$stage ne "synth"}]
 lassign [worst_paths max WC 3] wns setup_lines
 lassign [worst_paths min BC 1] whs hold_lines
+
+# Find the worst register to output path at WC
+proc worst_slack_line {path_ends} {
+  if {[llength $path_ends] == 0} {
+    return "none"
+  }
+  return [string trim [path_line [lindex $path_ends 0]]]
+}
+
+set output_line [worst_slack_line [find_timing_paths -path_delay max -corner WC \
+  -from [all_registers] -to [all_outputs] -group_path_count 1 -endpoint_path_count 1 \
+  -sort_by_slack]]
+
+# Find the worst paths through the clear and preset pins
+set_clear_arcs 1
+set async_pins [all_registers -async_pins]
+set clear_setup_line none
+set clear_hold_line none
+if {[llength $async_pins] > 0} {
+  set clear_setup_line [worst_slack_line [find_timing_paths -path_delay max -corner WC \
+    -through $async_pins -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]]
+  set clear_hold_line [worst_slack_line [find_timing_paths -path_delay min -corner BC \
+    -through $async_pins -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]]
+}
 
 # Write the report
 set report_file $::env(REPORTS_DIR)/plm_timing_$stage.txt
@@ -126,6 +158,9 @@ puts $out "unit $unit, stage $stage"
 puts $out [format "cells %d, flops %d, macros %d, area %.1f um2" \
   $cell_count $flop_count $macro_count $area]
 puts $out [format "worst setup slack WC %.1f ps, worst hold slack BC %.1f ps" $wns $whs]
+puts $out "worst register to output path WC: $output_line"
+puts $out "worst setup path through a clear pin WC: $clear_setup_line"
+puts $out "worst hold path through a clear pin BC: $clear_hold_line"
 puts $out "\nworst setup paths at WC (slack ps, levels, start -> end)"
 puts $out [join $setup_lines "\n"]
 puts $out "\nworst hold path at BC (slack ps, levels, start -> end)"
@@ -141,9 +176,18 @@ if {[dict size $parts] > 1} {
 }
 close $out
 
+set_clear_arcs [expr {$stage ne "synth"}]
 report_checks -path_delay max -corner WC -group_path_count 3 -endpoint_path_count 1 \
   -fields {slew cap fanout} -digits 1 > $::env(REPORTS_DIR)/plm_paths_$stage.txt
 report_checks -path_delay min -corner BC -digits 1 >> $::env(REPORTS_DIR)/plm_paths_$stage.txt
+report_checks -path_delay max -corner WC -from [all_registers] -to [all_outputs] \
+  -fields {slew cap fanout} -digits 1 >> $::env(REPORTS_DIR)/plm_paths_$stage.txt
+set_clear_arcs 1
+if {[llength $async_pins] > 0} {
+  report_checks -path_delay max -corner WC -through $async_pins -fields {slew cap fanout} \
+    -digits 1 >> $::env(REPORTS_DIR)/plm_paths_$stage.txt
+}
+set_clear_arcs [expr {$stage ne "synth"}]
 
 # Check the routed layout at both corners
 # Each check is summed over its failing endpoints, one path each. A net is
