@@ -78,14 +78,16 @@ module plm_fec_top
   );
 
   // Frame and encode
-  plm_tx_row_t tx_rows[PLM_TX_ROW_LANES];
+  plm_tx_row_t tx_rows          [PLM_TX_ROW_LANES];
+  logic        tx_client_tready;
+  logic        tx_line_valid;
 
   plm_tx_framer u_tx_framer (
       .clk_i          (clk_i),
       .rst_ni         (tx_rst_n),
       .client_tvalid_i(tx_client_tvalid_i),
       .client_tdata_i (tx_client_tdata_i),
-      .client_tready_o(tx_client_tready_o),
+      .client_tready_o(tx_client_tready),
       .req_i          (tx_req),
       .code_init_i    (tx_code_next),
       .stat_o         (tx_stat),
@@ -96,9 +98,15 @@ module plm_fec_top
       .clk_i       (clk_i),
       .rst_ni      (tx_rst_n),
       .row_i       (tx_rows),
-      .line_valid_o(tx_line_valid_o),
+      .line_valid_o(tx_line_valid),
       .line_data_o (tx_line_data_o)
   );
+
+  // Gate the transmit enables with CTRL.tx_reset
+  // The gate is taken from the CTRL flop, not from the cleared framer and encoder, so the ports
+  // are low at the edge after the write however long the clear takes to spread.
+  assign tx_client_tready_o = tx_client_tready && !tx_reset;
+  assign tx_line_valid_o = tx_line_valid && !tx_reset;
 
   // Combine the receive reset
   logic rx_rst_n;
@@ -132,7 +140,8 @@ module plm_fec_top
   // receive flops clear only at the first clock edge, so the gate keeps the
   // port low before that edge. The gate is not taken from the combined reset,
   // because that net reaches every receive flop and would put its whole tree
-  // on the path to the port.
+  // on the path to the port. CTRL.rx_reset gates it as well, so the port is low
+  // at the edge after the write that sets the bit.
   logic rx_valid_enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -140,7 +149,7 @@ module plm_fec_top
     else rx_valid_enable_q <= !rx_reset;
   end
 
-  assign rx_client_tvalid_o = rx_client_tvalid && rx_valid_enable_q;
+  assign rx_client_tvalid_o = rx_client_tvalid && rx_valid_enable_q && !rx_reset;
 
   // Check the transmit soft reset
   `PLM_ASSERT(TxIdleInSoftReset, clk_i, rst_ni,
@@ -152,5 +161,15 @@ module plm_fec_top
   // Check the receive soft reset
   `PLM_ASSERT(RxIdleInSoftReset, clk_i, rst_ni,
               rx_reset |-> !(rx_client_tvalid_o || rx_stat.locked || rx_stat.block_start))
+
+  // Check that the soft reset masks change no cycle
+  // Simulation clears a direction at the edge that sets its CTRL bit, so whatever the masks
+  // hide must already be quiet at the next edge.
+  `PLM_ASSERT(
+      TxMaskedSourcesQuiet, clk_i, rst_ni,
+      tx_reset |-> !(tx_client_tready || tx_line_valid || tx_stat.pending_after || tx_stat.switched || tx_stat.refused))
+  `PLM_ASSERT(
+      RxMaskedSourcesQuiet, clk_i, rst_ni,
+      rx_reset |-> !(rx_client_tvalid || rx_stat.lock_change || rx_stat.slip || rx_stat.switch_event || rx_stat.disagree_event || rx_stat.bad_block) && cnt_inc == '0)
 
 endmodule

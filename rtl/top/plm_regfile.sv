@@ -223,6 +223,18 @@ module plm_regfile
   assign tx_reset_o = tx_reset_q;
   assign rx_reset_o = rx_reset_q;
 
+  // Mask the inputs of a direction held in soft reset
+  // The masks are taken from the CTRL flops, so from the edge after the write that sets a bit,
+  // no register here depends on how fast the clear spreads through that direction's reset
+  // tree. The masked values are those of the cleared direction.
+  plm_tx_stat_t                                        tx_stat;
+  plm_rx_stat_t                                        rx_stat;
+  logic         [PLM_CNT_COUNT-1:0][PLM_CNT_INC_W-1:0] cnt_inc;
+
+  assign tx_stat = tx_reset_q ? '0 : tx_stat_i;
+  assign rx_stat = rx_reset_q ? '0 : rx_stat_i;
+  assign cnt_inc = rx_reset_q ? '0 : cnt_inc_i;
+
   // Forward transmit requests
   // TX_CODE_NEXT is judged against the pending flag as it stands after this
   // cycle, so a write in the commit cycle of the switch frame is accepted.
@@ -233,8 +245,8 @@ module plm_regfile
   logic      [PLM_ROW_W-1:0] inject_col_q;
   logic                      inject_in_range;
 
-  assign code_next_accept = write_code_next && !tx_stat_i.pending_after;
-  assign tx_refused_here = (write_code_next && tx_stat_i.pending_after)
+  assign code_next_accept = write_code_next && !tx_stat.pending_after;
+  assign tx_refused_here = (write_code_next && tx_stat.pending_after)
                          || ((write_switch_at || write_inject) && tx_reset_q);
 
   always_comb begin
@@ -280,7 +292,7 @@ module plm_regfile
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       switch_at_q <= '0;
-    end else if (tx_req_o.switch_at_wr && !tx_stat_i.refused) begin
+    end else if (tx_req_o.switch_at_wr && !tx_stat.refused) begin
       switch_at_q <= apb_pwdata_i[15:0];
     end
   end
@@ -305,7 +317,7 @@ module plm_regfile
       passes_active_q <= '0;
     end else if (rx_reset_q) begin
       passes_active_q <= '0;
-    end else if (rx_stat_i.block_start) begin
+    end else if (rx_stat.block_start) begin
       passes_active_q <= passes_q;
     end
   end
@@ -332,7 +344,7 @@ module plm_regfile
       logic [       PLM_CNT_INC_W:0] low_sum;
       logic [CntW-PLM_CNT_INC_W-1:0] upper;
       logic                          upper_full;
-      low_sum = {1'b0, live_q[cnt][PLM_CNT_INC_W-1:0]} + {1'b0, cnt_inc_i[cnt]};
+      low_sum = {1'b0, live_q[cnt][PLM_CNT_INC_W-1:0]} + {1'b0, cnt_inc[cnt]};
       upper = live_q[cnt][CntW-1:PLM_CNT_INC_W];
       upper_full = &upper;
       if (upper_full && low_sum[PLM_CNT_INC_W]) begin
@@ -345,7 +357,7 @@ module plm_regfile
       cnt_reached_max[cnt] = upper_full && (low_sum[PLM_CNT_INC_W] || &low_sum[PLM_CNT_INC_W-1:0])
                              && live_q[cnt] != CntMax && !cnt_clear;
       if (cnt_clear) begin
-        live_d[cnt] = CntW'(cnt_inc_i[cnt]);
+        live_d[cnt] = CntW'(cnt_inc[cnt]);
       end
     end
   end
@@ -375,13 +387,13 @@ module plm_regfile
 
   always_comb begin
     irq_set = '0;
-    irq_set[PLM_IRQ_TX_REFUSED] = tx_refused_here || tx_stat_i.refused;
-    irq_set[PLM_IRQ_TX_SWITCHED] = tx_stat_i.switched;
-    irq_set[PLM_IRQ_RX_LOCK_CHANGE] = rx_stat_i.lock_change;
-    irq_set[PLM_IRQ_RX_SLIP] = rx_stat_i.slip;
-    irq_set[PLM_IRQ_RX_SWITCH_SEEN] = rx_stat_i.switch_event;
-    irq_set[PLM_IRQ_RX_CODE_DISAGREE] = rx_stat_i.disagree_event;
-    irq_set[PLM_IRQ_RX_BAD_BLOCK] = rx_stat_i.bad_block;
+    irq_set[PLM_IRQ_TX_REFUSED] = tx_refused_here || tx_stat.refused;
+    irq_set[PLM_IRQ_TX_SWITCHED] = tx_stat.switched;
+    irq_set[PLM_IRQ_RX_LOCK_CHANGE] = rx_stat.lock_change;
+    irq_set[PLM_IRQ_RX_SLIP] = rx_stat.slip;
+    irq_set[PLM_IRQ_RX_SWITCH_SEEN] = rx_stat.switch_event;
+    irq_set[PLM_IRQ_RX_CODE_DISAGREE] = rx_stat.disagree_event;
+    irq_set[PLM_IRQ_RX_BAD_BLOCK] = rx_stat.bad_block;
     irq_set[PLM_IRQ_CNT_SATURATED] = |cnt_reached_max;
   end
 
@@ -420,27 +432,27 @@ module plm_regfile
 
   always_comb begin
     tx_status = '0;
-    tx_status.pending = tx_stat_i.pending;
+    tx_status.pending = tx_stat.pending;
     tx_status.refused = irq_status_q[PLM_IRQ_TX_REFUSED];
-    tx_status.code = tx_stat_i.code;
-    tx_status.next_code = tx_stat_i.next_code;
-    tx_status.frames_to_go = tx_stat_i.frames_to_go;
-    tx_status.frame_count = tx_stat_i.frame_count;
+    tx_status.code = tx_stat.code;
+    tx_status.next_code = tx_stat.next_code;
+    tx_status.frames_to_go = tx_stat.frames_to_go;
+    tx_status.frame_count = tx_stat.frame_count;
 
     tx_inject = '0;
-    tx_inject.arm = tx_stat_i.inject_armed;
+    tx_inject.arm = tx_stat.inject_armed;
     tx_inject.row = inject_row_q;
     tx_inject.col = inject_col_q;
 
     // Show the reset value while the receive direction is held in reset
     rx_status = '0;
     if (!rx_reset_q) begin
-      rx_status.locked = rx_stat_i.locked;
-      rx_status.code = rx_stat_i.code;
-      rx_status.switch_seen = rx_stat_i.switch_seen;
+      rx_status.locked = rx_stat.locked;
+      rx_status.code = rx_stat.code;
+      rx_status.switch_seen = rx_stat.switch_seen;
       rx_status.code_disagree = irq_status_q[PLM_IRQ_RX_CODE_DISAGREE];
       rx_status.passes = passes_active_q;
-      rx_status.frame_count = rx_stat_i.frame_count;
+      rx_status.frame_count = rx_stat.frame_count;
     end
   end
 
@@ -477,12 +489,12 @@ module plm_regfile
 
   // Mark unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{apb_pprot_i, apb_paddr_i[1:0], tx_stat_i.commit, tx_stat_i.switch_at, rx_stat_i.code_disagree,
+  assign unused_inputs = ^{apb_pprot_i, apb_paddr_i[1:0], tx_stat.commit, tx_stat.switch_at, rx_stat.code_disagree,
                            wdata_ctrl.reserved, wdata_cnt_ctrl.reserved, wdata_inject.arm,
                            wdata_inject.reserved};
 
   // Cover refusals, interrupts and counters
-  `PLM_COVER(tx_code_next_refused_pending, clk_i, rst_ni, write_code_next && tx_stat_i.pending_after)
+  `PLM_COVER(tx_code_next_refused_pending, clk_i, rst_ni, write_code_next && tx_stat.pending_after)
   `PLM_COVER(tx_code_next_in_reset, clk_i, rst_ni, code_next_accept && tx_reset_q)
   `PLM_COVER(tx_write_refused_in_reset, clk_i, rst_ni, (write_switch_at || write_inject) && tx_reset_q)
   `PLM_COVER(irq_tx_refused_set, clk_i, rst_ni, irq_set[PLM_IRQ_TX_REFUSED] && irq_enable_q[PLM_IRQ_TX_REFUSED])
@@ -520,8 +532,8 @@ module plm_regfile
   `PLM_COVER(cnt_snapshot_taken, clk_i, rst_ni, cnt_snapshot && !cnt_clear)
   `PLM_COVER(cnt_clear_taken, clk_i, rst_ni, cnt_clear && !cnt_snapshot)
   `PLM_COVER(cnt_snapshot_and_clear, clk_i, rst_ni, cnt_snapshot && cnt_clear)
-  `PLM_COVER(cnt_snapshot_on_increment, clk_i, rst_ni, cnt_snapshot && cnt_inc_i != '0)
-  `PLM_COVER(cnt_clear_on_increment, clk_i, rst_ni, cnt_clear && cnt_inc_i != '0)
+  `PLM_COVER(cnt_snapshot_on_increment, clk_i, rst_ni, cnt_snapshot && cnt_inc != '0)
+  `PLM_COVER(cnt_clear_on_increment, clk_i, rst_ni, cnt_clear && cnt_inc != '0)
   `PLM_COVER(cnt_saturation, clk_i, rst_ni, cnt_reached_max != '0)
 
   // Check APB protocol
@@ -571,7 +583,7 @@ module plm_regfile
   logic      [  PassesW-1:0] past_passes_active_q;
   logic                      past_irq_pending_q;
 
-  assign tx_refused = tx_refused_here || tx_stat_i.refused;
+  assign tx_refused = tx_refused_here || tx_stat.refused;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) past_valid_q <= 1'b0;
@@ -580,7 +592,7 @@ module plm_regfile
 
   always_ff @(posedge clk_i) begin
     past_refused_q       <= tx_refused;
-    past_block_start_q   <= rx_stat_i.block_start;
+    past_block_start_q   <= rx_stat.block_start;
     past_rx_reset_q      <= rx_reset_q;
     past_code_next_q     <= code_next_q;
     past_switch_at_q     <= switch_at_q;
@@ -605,6 +617,23 @@ module plm_regfile
       PassesAtBlockStart, clk_i, rst_ni,
       !past_valid_q || past_block_start_q || past_rx_reset_q || passes_active_q == past_passes_active_q)
 `endif
+
+  // Check the soft reset masks
+  `PLM_ASSERT(
+      TxStatusMaskedInSoftReset, clk_i, rst_ni,
+      tx_reset_q |-> tx_status == tx_status_reg_t'(DataW'(tx_status.refused) << 1) && !tx_inject.arm)
+  `PLM_ASSERT(
+      TxEventsMaskedInSoftReset, clk_i, rst_ni,
+      tx_reset_q |-> !irq_set[PLM_IRQ_TX_SWITCHED] && irq_set[PLM_IRQ_TX_REFUSED] == tx_refused_here)
+  `PLM_ASSERT(TxCodeNextInSoftReset, clk_i, rst_ni,
+              (tx_reset_q && write_code_next) |-> code_next_accept)
+  `PLM_ASSERT(RxStatusMaskedInSoftReset, clk_i, rst_ni, rx_reset_q |-> rx_status == '0)
+  `PLM_ASSERT(
+      RxEventsMaskedInSoftReset, clk_i, rst_ni,
+      rx_reset_q |-> !(irq_set[PLM_IRQ_RX_LOCK_CHANGE] || irq_set[PLM_IRQ_RX_SLIP] || irq_set[PLM_IRQ_RX_SWITCH_SEEN] || irq_set[PLM_IRQ_RX_CODE_DISAGREE] || irq_set[PLM_IRQ_RX_BAD_BLOCK]))
+  `PLM_ASSERT(RxCountersHeldInSoftReset, clk_i, rst_ni,
+              (rx_reset_q && !cnt_clear) |=> live_q == $past(live_q))
+  `PLM_ASSERT(RxCountersClearInSoftReset, clk_i, rst_ni, (rx_reset_q && cnt_clear) |=> live_q == '0)
 
   // Check counters
   for (genvar cnt = 0; cnt < PLM_CNT_COUNT; cnt++) begin : g_counter_check
