@@ -20,9 +20,11 @@ set_clock_latency -source $block_clock_latency [get_clocks clk_block]
 set_clock_uncertainty -setup 40 [all_clocks]
 
 # Budget the unit boundary
-# A neighbouring unit launches an input from its own flop and may need 30 % of the cycle to
-# deliver it. It also needs 30 % of the cycle for logic behind each output.
-set io_max_delay [expr {0.3 * $clk_period}]
+# The two shares of a path between units add up to one cycle. A unit may use 30 % of the cycle
+# from a flop to an output, and the neighbour 70 % from its input to a flop. A path straight
+# from an input to an output has no share left.
+set input_max_delay [expr {0.3 * $clk_period}]
+set output_max_delay [expr {0.7 * $clk_period}]
 
 # Use the fastest clock-to-output of a neighbouring flop at the fast corner as the earliest
 # input change
@@ -34,9 +36,9 @@ set output_min_delay -10
 
 # Apply the port delays
 set data_inputs [delete_from_list [all_inputs] $clk_port]
-set_input_delay -max $io_max_delay -clock clk_block $data_inputs
+set_input_delay -max $input_max_delay -clock clk_block $data_inputs
 set_input_delay -min $input_min_delay -clock clk_block $data_inputs
-set_output_delay -max $io_max_delay -clock clk_block [all_outputs]
+set_output_delay -max $output_max_delay -clock clk_block [all_outputs]
 set_output_delay -min $output_min_delay -clock clk_block [all_outputs]
 
 # Drive and load the ports like a neighbouring unit
