@@ -67,13 +67,17 @@ if {$unit in {plm_regfile plm_fec_top}} {
   # A path through a clear pin that ends at a flop with a clear or preset pin of its own is
   # false, because that flop is still held in clear at the capturing edge. Paths to outputs
   # and to flops without a reset stay timed.
+  # Leave out the clear and preset pins, which all_registers also counts as data pins.
   set cleared_flops [dict create]
+  set async_pins [dict create]
   foreach pin [all_registers -async_pins] {
     dict set cleared_flops [get_full_name [get_cells -of_objects $pin]] 1
+    dict set async_pins [get_full_name $pin] 1
   }
   set cleared_data_pins {}
   foreach pin [all_registers -data_pins] {
-    if {[dict exists $cleared_flops [get_full_name [get_cells -of_objects $pin]]]} {
+    if {[dict exists $cleared_flops [get_full_name [get_cells -of_objects $pin]]] &&
+        ![dict exists $async_pins [get_full_name $pin]]} {
       lappend cleared_data_pins $pin
     }
   }
