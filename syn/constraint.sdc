@@ -41,6 +41,40 @@ set_input_delay -min $input_min_delay -clock clk_block $data_inputs
 set_output_delay -max $output_max_delay -clock clk_block [all_outputs]
 set_output_delay -min $output_min_delay -clock clk_block [all_outputs]
 
+# Give the APB ports the block budget
+# The APB ports of the register file are ports of the block, faced by the SoC's APB master and
+# not by a unit. The inputs keep 30 % of the cycle. Read data, ready and error are driven in the
+# access cycle from those inputs and from the status inputs, so the register file takes the next
+# 30 % and leaves the master 40 % to capture them. The top level has the same ports.
+set unit $::env(DESIGN_NAME)
+set apb_output_max_delay [expr {0.4 * $clk_period}]
+
+if {$unit in {plm_regfile plm_fec_top}} {
+  set apb_outputs [get_ports {apb_pready_o apb_prdata_o[*] apb_pslverr_o}]
+  set_output_delay -max $apb_output_max_delay -clock clk_block $apb_outputs
+}
+
+# Split the transmit request round trip along its chain
+# A TX_SWITCH_AT or TX_INJECT write is decoded from the APB inputs into tx_req_o, the
+# framer compares it in the same cycle, and its refusal (stat_o.refused) returns to flops of
+# the register file before the next edge. The shares of the chain add up to one cycle: the
+# APB inputs 30 %, the decode 15 %, the framer compare 35 % and the capture in the register
+# file 20 %. Each share covers the path measured after synthesis with margin. The other
+# status bits leave framer flops and keep the unit budget. refused is the last field of
+# plm_tx_stat_t, so it is bit 0.
+set request_arrival [expr {0.45 * $clk_period}]
+set refusal_arrival [expr {0.8 * $clk_period}]
+
+if {$unit eq "plm_regfile"} {
+  set_output_delay -max [expr {$clk_period - $request_arrival}] -clock clk_block \
+    [get_ports {tx_req_o[*]}]
+  set_input_delay -max $refusal_arrival -clock clk_block [get_ports {tx_stat_i[0]}]
+} elseif {$unit eq "plm_tx_framer"} {
+  set_input_delay -max $request_arrival -clock clk_block [get_ports {req_i[*]}]
+  set_output_delay -max [expr {$clk_period - $refusal_arrival}] -clock clk_block \
+    [get_ports {stat_o[0]}]
+}
+
 # Drive and load the ports like a neighbouring unit
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.9 [all_outputs]
@@ -53,7 +87,6 @@ set_load 3.9 [all_outputs]
 # unchanged when its clear pin is tied off, so the release is excluded from those arcs too.
 set reset_port [get_ports rst_ni]
 set register_outputs [all_registers -output_pins]
-set unit $::env(DESIGN_NAME)
 
 if {$unit in {plm_regfile plm_fec_top}} {
   set_false_path -from $reset_port -through $register_outputs
