@@ -20,9 +20,11 @@ set_clock_latency -source $block_clock_latency [get_clocks clk_block]
 set_clock_uncertainty -setup 40 [all_clocks]
 
 # Budget the unit boundary
-# A neighbouring unit launches an input from its own flop and may need 30 % of the cycle to
-# deliver it. It also needs 30 % of the cycle for logic behind each output.
-set io_max_delay [expr {0.3 * $clk_period}]
+# The two shares of a path between units add up to one cycle. A unit may use 30 % of the cycle
+# from a flop to an output, and the neighbour 70 % from its input to a flop. A path straight
+# from an input to an output has no share left.
+set input_max_delay [expr {0.3 * $clk_period}]
+set output_max_delay [expr {0.7 * $clk_period}]
 
 # Use the fastest clock-to-output of a neighbouring flop at the fast corner as the earliest
 # input change
@@ -34,11 +36,85 @@ set output_min_delay -10
 
 # Apply the port delays
 set data_inputs [delete_from_list [all_inputs] $clk_port]
-set_input_delay -max $io_max_delay -clock clk_block $data_inputs
+set_input_delay -max $input_max_delay -clock clk_block $data_inputs
 set_input_delay -min $input_min_delay -clock clk_block $data_inputs
-set_output_delay -max $io_max_delay -clock clk_block [all_outputs]
+set_output_delay -max $output_max_delay -clock clk_block [all_outputs]
 set_output_delay -min $output_min_delay -clock clk_block [all_outputs]
+
+# Give the APB ports the block budget
+# The APB ports of the register file are ports of the block, faced by the SoC's APB master and
+# not by a unit. The inputs keep 30 % of the cycle. Read data, ready and error are driven in the
+# access cycle from those inputs and from the status inputs, so the register file takes the next
+# 30 % and leaves the master 40 % to capture them. The top level has the same ports.
+set unit $::env(DESIGN_NAME)
+set apb_output_max_delay [expr {0.4 * $clk_period}]
+
+if {$unit in {plm_regfile plm_fec_top}} {
+  set apb_outputs [get_ports {apb_pready_o apb_prdata_o[*] apb_pslverr_o}]
+  set_output_delay -max $apb_output_max_delay -clock clk_block $apb_outputs
+}
+
+# Split the transmit request round trip along its chain
+# A TX_SWITCH_AT or TX_INJECT write is decoded from the APB inputs into tx_req_o, the
+# framer compares it in the same cycle, and its refusal (stat_o.refused) returns to flops of
+# the register file before the next edge. The shares of the chain add up to one cycle: the
+# APB inputs 30 %, the decode 15 %, the framer compare 35 % and the capture in the register
+# file 20 %. Each share covers the path measured after synthesis with margin. The other
+# status bits leave framer flops and keep the unit budget. refused is the last field of
+# plm_tx_stat_t, so it is bit 0.
+set request_arrival [expr {0.45 * $clk_period}]
+set refusal_arrival [expr {0.8 * $clk_period}]
+
+if {$unit eq "plm_regfile"} {
+  set_output_delay -max [expr {$clk_period - $request_arrival}] -clock clk_block \
+    [get_ports {tx_req_o[*]}]
+  set_input_delay -max $refusal_arrival -clock clk_block [get_ports {tx_stat_i[0]}]
+} elseif {$unit eq "plm_tx_framer"} {
+  set_input_delay -max $request_arrival -clock clk_block [get_ports {req_i[*]}]
+  set_output_delay -max [expr {$clk_period - $refusal_arrival}] -clock clk_block \
+    [get_ports {stat_o[0]}]
+}
 
 # Drive and load the ports like a neighbouring unit
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.9 [all_outputs]
+
+# Exclude the asynchronous assertion of the chip reset
+# rst_ni falls at any time relative to clk_i and stays low for several cycles, so no edge
+# captures a path through a clear pin that starts at its fall. Its release is covered by the
+# recovery and removal checks. In the register file and the top level the port is that reset.
+# The library also gives the set pin an arc to QN on its rising edge, which leaves the flop
+# unchanged when its clear pin is tied off, so the release is excluded from those arcs too.
+set reset_port [get_ports rst_ni]
+set register_outputs [all_registers -output_pins]
+
+if {$unit in {plm_regfile plm_fec_top}} {
+  set_false_path -from $reset_port -through $register_outputs
+} else {
+  # Exclude the release from the clear arcs
+  # In every other unit rst_ni is the reset of one direction, which CTRL can assert and
+  # release at a clock edge. The release is covered by the recovery and removal checks.
+  set_false_path -rise_from $reset_port -through $register_outputs
+
+  # Exclude clear paths into flops held in clear
+  # A path through a clear pin that ends at a flop with a clear or preset pin of its own is
+  # false, because that flop is still held in clear at the capturing edge. Paths to outputs
+  # and to flops without a reset stay timed.
+  # Leave out the clear and preset pins, which all_registers also counts as data pins.
+  set cleared_flops [dict create]
+  set async_pins [dict create]
+  foreach pin [all_registers -async_pins] {
+    dict set cleared_flops [get_full_name [get_cells -of_objects $pin]] 1
+    dict set async_pins [get_full_name $pin] 1
+  }
+  set cleared_data_pins {}
+  foreach pin [all_registers -data_pins] {
+    if {[dict exists $cleared_flops [get_full_name [get_cells -of_objects $pin]]] &&
+        ![dict exists $async_pins [get_full_name $pin]]} {
+      lappend cleared_data_pins $pin
+    }
+  }
+  if {[llength $cleared_data_pins] > 0} {
+    set_false_path -fall_from $reset_port -to $cleared_data_pins
+  }
+}
