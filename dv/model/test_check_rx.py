@@ -229,11 +229,12 @@ def reset_cases():
              format_record("W", 20, "004", "00000000", "0"),
              format_record("I", 21, word), format_record("I", 22, word), format_record("X", 22, word, "0", "0"),
              "H 30 0", format_record("I", 31, word), "H 33 1",
-             format_record("I", 34, word), format_record("X", 35, word, "0", "0"),
+             format_record("I", 33, word), format_record("I", 34, word), format_record("X", 35, word, "0", "0"),
              format_record("E", 40)]
 
     # Soft reset written at edge c ends the epoch at c and its release starts one at c + 2
-    wanted = [(3, 10, [3, 10], [3, 10]), (22, 29, [22], [22]), (34, 40, [34], [35])]
+    # The line port takes a word at the edge where the reset ends (c + 1 after a soft release)
+    wanted = [(3, 10, [3, 10], [3, 10]), (22, 29, [21, 22], [22]), (34, 40, [33, 34], [35])]
     rx = RxCheck(parse_text("\n".join(lines) + "\n"))
     rx.split()
     expect(epoch_bounds(rx) == wanted, f"receive checker epochs {epoch_bounds(rx)}, expected {wanted}")

@@ -74,6 +74,7 @@ class EpochSplit:
         epoch = None
         pending_start = None
         pending_close = None
+        early_words = []
 
         def close(edge):
             nonlocal epoch
@@ -91,6 +92,10 @@ class EpochSplit:
                 pending_close = None
             if pending_start is not None and edge >= pending_start:
                 epoch = self.make_epoch(pending_start, hardware=hardware)
+                for early_edge, early_word in early_words:
+                    epoch.words.append(early_word)
+                    epoch.edges.append(early_edge)
+                early_words = []
                 pending_start = None
 
             if record.kind == "H":
@@ -100,6 +105,7 @@ class EpochSplit:
                         pending_close = None
                     close(edge - 1)
                     pending_start = None
+                    early_words = []
                     hardware_up = False
                     rx_reset = False
                     self.hardware_resets.append(edge)
@@ -124,6 +130,9 @@ class EpochSplit:
             elif record.kind == "I" and epoch is not None:
                 epoch.words.append(int(record.fields[0], 16))
                 epoch.edges.append(edge)
+            elif record.kind == "I" and pending_start is not None and edge == pending_start - 1:
+                # Keep a line word at the edge where the reset ends, which the line port takes
+                early_words.append((edge, int(record.fields[0], 16)))
             elif record.kind == "X" and epoch is not None:
                 epoch.beats.append((int(record.fields[0], 16), int(record.fields[1]), int(record.fields[2])))
                 epoch.beat_edges.append(edge)
