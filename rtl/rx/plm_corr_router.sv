@@ -10,6 +10,9 @@ module plm_corr_router
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic boundary_i,
+    input plm_pair_slot_t forming_pair_i,
+    input logic [PLM_INFLIGHT_W-1:0] inflight_i,
     input logic dec_valid_i,
     input plm_dec_group_t dec_group_i,
     output logic credit_return_o,
@@ -20,6 +23,8 @@ module plm_corr_router
     input logic [PLM_STORE_BANKS-1:0] upd_room_i,
     output plm_flip_entry_t flip_o[PLM_FLIP_BANKS][PLM_ROUTE_K],
     input logic [PLM_FLIP_BANKS-1:0] flip_room_i,
+    output logic cut_o,
+    output logic drop_o,
     output logic hold_o,
     output logic extra_o
 );
@@ -79,9 +84,17 @@ module plm_corr_router
     plm_block_slot_t newer_block;
   } info_t;
 
+  // Write-back of a group, presented when the group starts to scatter
+  typedef struct packed {
+    logic [PLM_NDEC-1:0]     lanes;
+    logic [PLM_NDEC-1:0]     plain;
+    plm_syn_t [PLM_NDEC-1:0] value;
+  } writeback_t;
+
   // Input FIFO entry, candidate c is position c mod 4 of lane c / 4
   typedef struct packed {
     info_t                                info;
+    writeback_t                           writeback;
     logic [Candidates-1:0]                valid;
     logic [Candidates-1:0][PLM_POS_W-1:0] position;
   } entry_t;
@@ -135,18 +148,16 @@ module plm_corr_router
     return rank_t'(sums[0]);
   endfunction
 
-  // Write back the decoded entries as the group arrives
+  // Form the write-back of the decoded entries as the group arrives
   // A T4 lane and S1 to S5 of a T3 lane are corrected to zero, so w equals the issue value
   // there. Only S7 of a T3 lane needs the powers of its at most three positions.
-  plm_writeback_t writeback_d;
+  writeback_t writeback_d;
   logic [PLM_NDEC-1:0] t3_fourth;
   logic [PLM_NDEC-1:0] lane_repeats;
   logic [PLM_NDEC-1:0] count_differs;
 
   always_comb begin
     writeback_d = '0;
-    writeback_d.slot = dec_group_i.info.slot;
-    writeback_d.group = dec_group_i.info.group;
     for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
       plm_dec_result_t result;
       logic corrected;
@@ -164,7 +175,7 @@ module plm_corr_router
           if (result.pos_valid[index]) fixed.s7 = fixed.s7 ^ position_seventh(result.pos[index]);
         end
       end
-      writeback_d.lane_valid[lane] = dec_valid_i && corrected;
+      writeback_d.lanes[lane] = corrected;
       writeback_d.plain[lane] = !dec_group_i.merged[lane];
       writeback_d.value[lane] = dec_group_i.merged[lane] ? fixed : issue ^ fixed;
 
@@ -182,38 +193,7 @@ module plm_corr_router
         end
       end
     end
-    writeback_d.valid = writeback_d.lane_valid != '0;
   end
-
-  logic writeback_valid_q;
-  plm_pair_slot_t writeback_slot_q;
-  plm_group_t writeback_group_q;
-  logic [PLM_NDEC-1:0] writeback_lanes_q;
-  logic [PLM_NDEC-1:0] writeback_plain_q;
-  plm_syn_t [PLM_NDEC-1:0] writeback_value_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      writeback_valid_q <= 1'b0;
-    end else begin
-      writeback_valid_q <= writeback_d.valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    writeback_slot_q  <= writeback_d.slot;
-    writeback_group_q <= writeback_d.group;
-    writeback_lanes_q <= writeback_d.lane_valid;
-    writeback_plain_q <= writeback_d.plain;
-    writeback_value_q <= writeback_d.value;
-  end
-
-  assign writeback_o.valid = writeback_valid_q;
-  assign writeback_o.slot = writeback_slot_q;
-  assign writeback_o.group = writeback_group_q;
-  assign writeback_o.lane_valid = writeback_lanes_q;
-  assign writeback_o.plain = writeback_plain_q;
-  assign writeback_o.value = writeback_value_q;
 
   // Keep only the positions of corrected lanes
   entry_t entry_in;
@@ -223,6 +203,7 @@ module plm_corr_router
     entry_in.info.group = dec_group_i.info.group;
     entry_in.info.older_block = dec_group_i.info.older_block;
     entry_in.info.newer_block = dec_group_i.info.newer_block;
+    entry_in.writeback = writeback_d;
     for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
       for (int unsigned index = 0; index < PLM_T_MAX; index++) begin
         entry_in.valid[lane*PLM_T_MAX+index] = dec_group_i.result[lane].status ==
@@ -246,10 +227,11 @@ module plm_corr_router
   logic b_free;
   logic a_free;
   logic pop;
+  logic drop;
 
   assign b_last = step_q == last_step_q;
-  assign emit = b_valid_q && !hold_q;
-  assign b_free = !b_valid_q || (b_last && !hold_q);
+  assign emit = b_valid_q && !hold_q && !drop;
+  assign b_free = !b_valid_q || drop || (b_last && !hold_q);
   assign a_free = !a_valid_q || b_free;
   assign pop = fifo_count != '0 && a_free;
 
@@ -318,6 +300,7 @@ module plm_corr_router
   end
 
   info_t a_info_q;
+  writeback_t a_writeback_q;
   derived_t [Candidates-1:0] a_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -331,6 +314,7 @@ module plm_corr_router
   always_ff @(posedge clk_i) begin
     if (a_free) begin
       a_info_q <= head.info;
+      a_writeback_q <= head.writeback;
       for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
         a_q[candidate] <= derived[candidate];
       end
@@ -441,6 +425,7 @@ module plm_corr_router
   end
 
   info_t b_info_q;
+  writeback_t b_writeback_q;
   ranked_t [Candidates-1:0] b_q;
   lane_syn_t b_column_delta_q;
   lane_syn_t b_row_delta_q;
@@ -462,6 +447,7 @@ module plm_corr_router
   always_ff @(posedge clk_i) begin
     if (b_free) begin
       b_info_q <= a_info_q;
+      b_writeback_q <= a_writeback_q;
       for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
         b_q[candidate] <= ranked[candidate];
       end
@@ -626,7 +612,7 @@ module plm_corr_router
           flip_valid_q[bank][slot] <= emit && flip_d[bank][slot].valid;
         end
       end
-      retire_q <= emit && b_last;
+      retire_q <= (emit && b_last) || drop;
       extra_q  <= emit && step_q != '0;
     end
   end
@@ -667,6 +653,39 @@ module plm_corr_router
     end
   end
 
+  // Present the write-back with the first scatter step
+  // A dropped group never scatters, so it leaves no write-back in the store.
+  logic first_step;
+  logic writeback_valid_q;
+  plm_pair_slot_t writeback_slot_q;
+  plm_group_t writeback_group_q;
+  writeback_t writeback_q;
+
+  assign first_step = emit && step_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writeback_valid_q <= 1'b0;
+    end else begin
+      writeback_valid_q <= first_step && b_writeback_q.lanes != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (first_step) begin
+      writeback_slot_q  <= b_info_q.slot;
+      writeback_group_q <= b_info_q.group;
+      writeback_q       <= b_writeback_q;
+    end
+  end
+
+  assign writeback_o.valid = writeback_valid_q;
+  assign writeback_o.slot = writeback_slot_q;
+  assign writeback_o.group = writeback_group_q;
+  assign writeback_o.lane_valid = writeback_q.lanes;
+  assign writeback_o.plain = writeback_q.plain;
+  assign writeback_o.value = writeback_q.value;
+
   assign retire_o = retire_q;
   assign extra_o  = extra_q;
   assign hold_o   = hold_q && b_valid_q;
@@ -684,6 +703,81 @@ module plm_corr_router
     end
   end
 
+  // Admit a group at its first scatter step only if its work settles before the next boundary
+  // The bound takes every bank FIFO as full, adds the group's entries at the worst service
+  // interval, and leaves one cycle for each group still in flight behind it, which a cut drops
+  // one a cycle. Flips of the departing pair are bounded as well, because its older block is
+  // delivered from the next boundary on. Once one group is dropped, every later group of the
+  // pass is dropped too, so the applied groups stay a prefix of the issue order.
+  localparam int unsigned CycleW = $clog2(PLM_WORDS + 1);
+  localparam int unsigned UsedW = CycleW + 1;
+  localparam int unsigned SettleLimit = PLM_WORDS - 1 - PLM_CUT_MARGIN;
+  localparam logic [CycleW-1:0] CycleMax = '1;
+  localparam logic [PLM_PAIR_SLOT_W:0] DepartingStep = 2;
+
+  function automatic int unsigned store_cost(int unsigned step);
+    return PLM_STORE_SERVICE * (PLM_UPD_FIFO_DEPTH + StoreK * (step + 1)) + PLM_SETTLE_CYCLES;
+  endfunction
+
+  function automatic int unsigned flip_cost(int unsigned step);
+    return PLM_FLIP_SERVICE * (PLM_FLIP_FIFO_DEPTH + FlipK * (step + 1)) + PLM_SETTLE_CYCLES;
+  endfunction
+
+  logic [CycleW-1:0] cycle_q;
+  logic [CycleW-1:0] cycle_d;
+  logic [UsedW-1:0] used;
+  logic [Steps-1:0] store_fits_d;
+  logic [Steps-1:0] flip_fits_d;
+  logic [Steps-1:0] store_fits_q;
+  logic [Steps-1:0] flip_fits_q;
+  plm_pair_slot_t departing_q;
+  logic cut_q;
+  logic drop_q;
+  logic fits;
+
+  always_comb begin
+    if (boundary_i) cycle_d = CycleW'(1);
+    else if (cycle_q != CycleMax) cycle_d = cycle_q + 1'b1;
+    else cycle_d = cycle_q;
+  end
+
+  // Compare the next cycle against every step count, one more group in flight allowed
+  assign used = UsedW'(cycle_d) + UsedW'(inflight_i) + UsedW'(1);
+
+  always_comb begin
+    for (int unsigned step = 0; step < Steps; step++) begin
+      store_fits_d[step] = cycle_d != CycleMax && SettleLimit >= store_cost(step) &&
+          32'(used) <= SettleLimit - store_cost(step);
+      flip_fits_d[step] = cycle_d != CycleMax && SettleLimit >= flip_cost(step) &&
+          32'(used) <= SettleLimit - flip_cost(step);
+    end
+  end
+
+  assign fits = store_fits_q[last_step_q] &&
+      (b_info_q.slot != departing_q || flip_fits_q[last_step_q]);
+  assign drop = b_valid_q && step_q == '0 && (cut_q || !fits);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= CycleMax;
+      store_fits_q <= '0;
+      flip_fits_q <= '0;
+      departing_q <= '0;
+      cut_q <= 1'b0;
+      drop_q <= 1'b0;
+    end else begin
+      cycle_q <= cycle_d;
+      store_fits_q <= store_fits_d;
+      flip_fits_q <= flip_fits_d;
+      if (boundary_i) departing_q <= pair_slot_add(forming_pair_i, DepartingStep);
+      cut_q <= !boundary_i && (cut_q || drop);
+      drop_q <= drop;
+    end
+  end
+
+  assign cut_o  = cut_q;
+  assign drop_o = drop_q;
+
   // Count the groups not yet retired
   logic [PLM_ROUTER_FIFO_W-1:0] backlog_q;
 
@@ -691,7 +785,7 @@ module plm_corr_router
     if (!rst_ni) begin
       backlog_q <= '0;
     end else begin
-      backlog_q <= backlog_q + PLM_ROUTER_FIFO_W'(dec_valid_i) - PLM_ROUTER_FIFO_W'(emit && b_last);
+      backlog_q <= backlog_q + PLM_ROUTER_FIFO_W'(dec_valid_i) - PLM_ROUTER_FIFO_W'((emit && b_last) || drop);
     end
   end
 
@@ -744,6 +838,8 @@ module plm_corr_router
   `PLM_ASSERT(PositionsFromFirst, clk_i, rst_ni, dec_valid_i |-> count_differs == '0)
   `PLM_ASSERT(LanePositionsDiffer, clk_i, rst_ni, dec_valid_i |-> lane_repeats == '0)
   `PLM_ASSERT(StepInRange, clk_i, rst_ni, b_valid_q |-> step_q <= last_step_q)
+  `PLM_ASSERT(DropBeforeScatter, clk_i, rst_ni, drop |-> step_q == '0 && !emit)
+  `PLM_ASSERT(CutDropsRest, clk_i, rst_ni, cut_q && b_valid_q && step_q == '0 |-> drop)
   `PLM_ASSERT(
       BacklogCountsStages, clk_i, rst_ni,
       backlog_q == fifo_count + PLM_ROUTER_FIFO_W'(a_valid_q) + PLM_ROUTER_FIFO_W'(b_valid_q))

@@ -50,6 +50,9 @@ module plm_rx_decode
   logic retire;
   logic [PLM_ROUTER_FIFO_W-1:0] router_backlog;
   logic summary_taken;
+  logic router_cut;
+  logic router_drop;
+  logic [PLM_INFLIGHT_W-1:0] sched_inflight;
 
   plm_sched #(
       .ISSUE_TO_RETIRE(IssueToRetire)
@@ -63,11 +66,14 @@ module plm_rx_decode
       .credit_return_i (credit_return),
       .retire_i        (retire),
       .router_backlog_i(router_backlog),
+      .router_cut_i    (router_cut),
+      .dropped_i       (router_drop),
       .summary_taken_i (summary_taken),
       .issue_o         (issue),
       .issue_slot_o    (issue_slot),
       .issue_group_o   (issue_group),
       .loop_empty_o    (loop_empty),
+      .inflight_o      (sched_inflight),
       .summary_clear_o (summary_clear),
       .skipped_inc_o   (skipped_inc_o),
       .late_pass_o     (late_pass_o),
@@ -188,6 +194,9 @@ module plm_rx_decode
   plm_corr_router u_router (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .boundary_i     (boundary_i),
+      .forming_pair_i (forming_pair_i),
+      .inflight_i     (sched_inflight),
       .dec_valid_i    (dec_valid[0]),
       .dec_group_i    (dec_group),
       .credit_return_o(credit_return),
@@ -198,6 +207,8 @@ module plm_rx_decode
       .upd_room_i     (upd_room),
       .flip_o         (flip_o),
       .flip_room_i    (flip_room_i),
+      .cut_o          (router_cut),
+      .drop_o         (router_drop),
       .hold_o         (router_hold_o),
       .extra_o        (router_extra_o)
   );
@@ -237,5 +248,15 @@ module plm_rx_decode
   `PLM_ASSERT(ReadAfterIssue, clk_i, rst_ni, issue |-> ##PLM_STORE_READ_LATENCY read_valid)
   `PLM_ASSERT(NoReadWithoutIssue, clk_i, rst_ni, !issue |-> ##PLM_STORE_READ_LATENCY !read_valid)
   `PLM_ASSERT(SummaryAfterBoundary, clk_i, rst_ni, boundary_i |=> !summary_taken)
+
+  // Every pass ends by the next boundary, its groups retired and their store updates applied
+  `PLM_ASSERT(LoopEmptyAtBoundary, clk_i, rst_ni, boundary_i |-> inflight_q == '0)
+
+`ifndef SYNTHESIS
+  for (genvar bank = 0; bank < PLM_STORE_BANKS; bank++) begin : g_settled
+    `PLM_ASSERT(UpdatesAppliedAtBoundary, clk_i, rst_ni,
+                boundary_i |-> u_store.g_bank[bank].u_bank.fill_q == '0)
+  end
+`endif
 
 endmodule

@@ -54,6 +54,20 @@ package plm_rx_decode_pkg;
   localparam int unsigned PLM_ROUTER_FIFO_DEPTH = 24;
   localparam int unsigned PLM_ROUTER_FIFO_W = $clog2(PLM_ROUTER_FIFO_DEPTH + 1);
 
+  // Worst cycles between two entries a bank FIFO applies, store and window memory
+  // A store bank gives its read port to a write-back or an arrival first, and each of them
+  // comes at most once in any three cycles. A window bank needs a read and a write cycle for a
+  // flip and gives way to arrival writes and delivery reads.
+  localparam int unsigned PLM_STORE_SERVICE = 2;
+  localparam int unsigned PLM_FLIP_SERVICE = 3;
+
+  // Cycles from the router output to an applied entry, and spare cycles before a boundary
+  localparam int unsigned PLM_SETTLE_CYCLES = 6;
+  localparam int unsigned PLM_CUT_MARGIN = 2;
+
+  // Groups between issue and retire, counted by the scheduler
+  localparam int unsigned PLM_INFLIGHT_W = 6;
+
   // Cycles from issue_i to the group's syndromes on the store outputs
   localparam int unsigned PLM_STORE_READ_LATENCY = 2;
 

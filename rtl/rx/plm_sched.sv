@@ -21,11 +21,14 @@ module plm_sched
     input  logic                                   credit_return_i,
     input  logic                                   retire_i,
     input  logic           [PLM_ROUTER_FIFO_W-1:0] router_backlog_i,
+    input  logic                                   router_cut_i,
+    input  logic                                   dropped_i,
     input  logic                                   summary_taken_i,
     output logic                                   issue_o,
     output plm_pair_slot_t                         issue_slot_o,
     output plm_group_t                             issue_group_o,
     output logic                                   loop_empty_o,
+    output logic           [   PLM_INFLIGHT_W-1:0] inflight_o,
     output logic                                   summary_clear_o,
     output logic           [    PLM_CNT_INC_W-1:0] skipped_inc_o,
     output logic                                   late_pass_o,
@@ -102,7 +105,12 @@ module plm_sched
   // still high from the previous pass in the boundary cycle, which never issues.
   assign start_ready = loop_empty_q && summary_taken_i;
 
-  assign issue = state_q == SCHED_ISSUE && !boundary_i && !deadline_q && credits_q != '0 &&
+  // Stop as well once the router has cut the pass
+  logic stop;
+
+  assign stop = deadline_q || router_cut_i;
+
+  assign issue = state_q == SCHED_ISSUE && !boundary_i && !stop && credits_q != '0 &&
       !(pair_start && (marked || !start_ready));
 
   // Count the groups that the pass will not issue, the current pair and the unmarked rest
@@ -127,13 +135,13 @@ module plm_sched
     pairs_left_d = pairs_left_q;
     slot_d = slot_q;
     group_d = group_q;
-    skip_pending_d = skip_pending_q - SkipW'(skip_step);
+    skip_pending_d = skip_pending_q - SkipW'(skip_step) + SkipW'(dropped_i);
     late_d = late_q && !issue;
     next_pair = 1'b0;
 
     unique case (state_q)
       SCHED_ISSUE: begin
-        if (deadline_q) begin
+        if (stop) begin
           skip_pending_d = skip_pending_d + remaining;
           state_d = SCHED_FINISH;
           late_d = 1'b0;
@@ -164,7 +172,7 @@ module plm_sched
     // A pass that the boundary cuts short counts its unissued groups as skipped. The new pass
     // is late if groups of the old one are still in flight.
     if (boundary_i) begin
-      skip_pending_d = skip_pending_q - SkipW'(skip_step) + remaining;
+      skip_pending_d = skip_pending_q - SkipW'(skip_step) + SkipW'(dropped_i) + remaining;
       state_d = passes_i != '0 ? SCHED_ISSUE : SCHED_FINISH;
       pairs_left_d = passes_i;
       slot_d = pair_slot_add(forming_pair_i, RingTurn - (PLM_PAIR_SLOT_W + 1)'(passes_i));
@@ -254,6 +262,7 @@ module plm_sched
   assign issue_slot_o = issue_slot_q;
   assign issue_group_o = issue_group_q;
   assign loop_empty_o = loop_empty_q;
+  assign inflight_o = PLM_INFLIGHT_W'(inflight_q);
   assign summary_clear_o = summary_clear_q;
   assign skipped_inc_o = skipped_q;
   assign late_pass_o = late_pass_q;
@@ -267,6 +276,8 @@ module plm_sched
   `PLM_ASSERT(CreditReturnOwed, clk_i, rst_ni, credit_return_i |-> 32'(credits_q) < CREDITS)
   `PLM_ASSERT(RetireOwed, clk_i, rst_ni, retire_i |-> inflight_q != '0)
   `PLM_ASSERT(InflightBounded, clk_i, rst_ni, inflight_q != '1)
+  `PLM_ASSERT(DropOfGroupInFlight, clk_i, rst_ni, dropped_i |-> inflight_q != '0)
+  `PLM_ASSERT_INIT(InflightFitsPort, InflightW <= PLM_INFLIGHT_W)
 
   // Read a new pair, and the first pair of a pass, only with no group in flight
   `PLM_PROVE(PairStartsEmpty, clk_i, rst_ni, !(issue && pair_start) || inflight_q == '0)
