@@ -20,7 +20,8 @@ module plm_sched_props
     input logic           [  PLM_PASSES_W-1:0] passes_i,
     input logic           [PLM_PAIR_SLOTS-1:0] pair_marked_i,
     input logic                                summary_taken_i,
-    input logic                                stall_i
+    input logic                                stall_i,
+    input logic router_cut_i
 );
 
   localparam int unsigned CountW = $clog2(CREDITS + ISSUE_TO_RETIRE + 2);
@@ -34,6 +35,7 @@ module plm_sched_props
   plm_pair_slot_t issue_slot;
   plm_group_t issue_group;
   logic loop_empty;
+  logic [PLM_INFLIGHT_W-1:0] inflight;
   logic summary_clear;
   logic [PLM_CNT_INC_W-1:0] skipped_inc;
   logic late_pass;
@@ -55,11 +57,14 @@ module plm_sched_props
       .credit_return_i (credit_return),
       .retire_i        (retire),
       .router_backlog_i(backlog),
+      .router_cut_i    (router_cut_i),
+      .dropped_i       (1'b0),
       .summary_taken_i (summary_taken_i),
       .issue_o         (issue),
       .issue_slot_o    (issue_slot),
       .issue_group_o   (issue_group),
       .loop_empty_o    (loop_empty),
+      .inflight_o      (inflight),
       .summary_clear_o (summary_clear),
       .skipped_inc_o   (skipped_inc),
       .late_pass_o     (late_pass),

@@ -21,6 +21,7 @@ module plm_corr_router
     output plm_writeback_t writeback_o,
     output plm_bank_op_t upd_o[PLM_STORE_BANKS][PLM_ROUTE_K],
     input logic [PLM_STORE_BANKS-1:0] upd_room_i,
+    input logic [PLM_STORE_BANKS-1:0] upd_calm_i,
     output plm_flip_entry_t flip_o[PLM_FLIP_BANKS][PLM_ROUTE_K],
     input logic [PLM_FLIP_BANKS-1:0] flip_room_i,
     output logic cut_o,
@@ -704,9 +705,10 @@ module plm_corr_router
   end
 
   // Admit a group at its first scatter step only if its work settles before the next boundary
-  // The bound takes every bank FIFO as full, adds the group's entries at the worst service
-  // interval, and leaves one cycle for each group still in flight behind it, which a cut drops
-  // one a cycle. Flips of the departing pair are bounded as well, because its older block is
+  // The bound takes every store FIFO as full unless all of them were calm two cycles before,
+  // adds the group's entries at the worst service interval, and leaves one cycle for each group
+  // still in flight behind it, which a cut drops one a cycle. A calm FIFO held at most
+  // PLM_STORE_CALM_MARK entries and has since taken at most two cycles of router writes. Flips of the departing pair are bounded as well, because its older block is
   // delivered from the next boundary on. Once one group is dropped, every later group of the
   // pass is dropped too, so the applied groups stay a prefix of the issue order.
   localparam int unsigned CycleW = $clog2(PLM_WORDS + 1);
@@ -715,9 +717,11 @@ module plm_corr_router
   localparam logic [CycleW-1:0] CycleMax = '1;
   localparam logic [PLM_PAIR_SLOT_W:0] DepartingStep = 2;
 
-  function automatic int unsigned store_cost(int unsigned step);
-    return PLM_STORE_SERVICE * (PLM_UPD_FIFO_DEPTH + StoreK * (step + 1)) + PLM_SETTLE_CYCLES;
+  function automatic int unsigned store_cost(int unsigned step, int unsigned held);
+    return PLM_STORE_SERVICE * (held + StoreK * (step + 1)) + PLM_SETTLE_CYCLES;
   endfunction
+
+  localparam int unsigned CalmHeld = PLM_STORE_CALM_MARK + 2 * StoreK;
 
   function automatic int unsigned flip_cost(int unsigned step);
     return PLM_FLIP_SERVICE * (PLM_FLIP_FIFO_DEPTH + FlipK * (step + 1)) + PLM_SETTLE_CYCLES;
@@ -727,6 +731,9 @@ module plm_corr_router
   logic [CycleW-1:0] cycle_d;
   logic [UsedW-1:0] used;
   logic [Steps-1:0] store_fits_d;
+  logic [Steps-1:0] calm_fits_d;
+  logic [Steps-1:0] calm_fits_q;
+  logic calm_q;
   logic [Steps-1:0] flip_fits_d;
   logic [Steps-1:0] store_fits_q;
   logic [Steps-1:0] flip_fits_q;
@@ -746,14 +753,17 @@ module plm_corr_router
 
   always_comb begin
     for (int unsigned step = 0; step < Steps; step++) begin
-      store_fits_d[step] = cycle_d != CycleMax && SettleLimit >= store_cost(step) &&
-          32'(used) <= SettleLimit - store_cost(step);
+      store_fits_d[step] = cycle_d != CycleMax &&
+          SettleLimit >= store_cost(step, PLM_UPD_FIFO_DEPTH) &&
+          32'(used) <= SettleLimit - store_cost(step, PLM_UPD_FIFO_DEPTH);
+      calm_fits_d[step] = cycle_d != CycleMax && SettleLimit >= store_cost(step, CalmHeld) &&
+          32'(used) <= SettleLimit - store_cost(step, CalmHeld);
       flip_fits_d[step] = cycle_d != CycleMax && SettleLimit >= flip_cost(step) &&
           32'(used) <= SettleLimit - flip_cost(step);
     end
   end
 
-  assign fits = store_fits_q[last_step_q] &&
+  assign fits = (store_fits_q[last_step_q] || (calm_q && calm_fits_q[last_step_q])) &&
       (b_info_q.slot != departing_q || flip_fits_q[last_step_q]);
   assign drop = b_valid_q && step_q == '0 && (cut_q || !fits);
 
@@ -761,6 +771,8 @@ module plm_corr_router
     if (!rst_ni) begin
       cycle_q <= CycleMax;
       store_fits_q <= '0;
+      calm_fits_q <= '0;
+      calm_q <= 1'b0;
       flip_fits_q <= '0;
       departing_q <= '0;
       cut_q <= 1'b0;
@@ -768,6 +780,8 @@ module plm_corr_router
     end else begin
       cycle_q <= cycle_d;
       store_fits_q <= store_fits_d;
+      calm_fits_q <= calm_fits_d;
+      calm_q <= upd_calm_i == '1;
       flip_fits_q <= flip_fits_d;
       if (boundary_i) departing_q <= pair_slot_add(forming_pair_i, DepartingStep);
       cut_q <= !boundary_i && (cut_q || drop);

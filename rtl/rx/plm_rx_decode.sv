@@ -89,6 +89,7 @@ module plm_rx_decode
   plm_writeback_t writeback;
   plm_bank_op_t upd[PLM_STORE_BANKS][PLM_ROUTE_K];
   logic [PLM_STORE_BANKS-1:0] upd_room;
+  logic [PLM_STORE_BANKS-1:0] upd_calm;
   logic store_idle;
 
   plm_syn_store u_store (
@@ -108,6 +109,7 @@ module plm_rx_decode
       .writeback_i        (writeback),
       .upd_i              (upd),
       .upd_room_o         (upd_room),
+      .upd_calm_o         (upd_calm),
       .summary_clear_i    (summary_clear),
       .summary_taken_o    (summary_taken),
       .summary_valid_o    (summary_valid_o),
@@ -205,6 +207,7 @@ module plm_rx_decode
       .writeback_o    (writeback),
       .upd_o          (upd),
       .upd_room_i     (upd_room),
+      .upd_calm_i     (upd_calm),
       .flip_o         (flip_o),
       .flip_room_i    (flip_room_i),
       .cut_o          (router_cut),
