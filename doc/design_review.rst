@@ -432,6 +432,24 @@ short of room holds only the router.
        model run over the groups it issued. Listed as a known issue.
      - ``rx_decode_dense_*`` and ``rx_decode_deadline_*`` (known failures),
        ``rx_decode_skip_marked``
+   * - D7
+     - Dense corrections in every group, on a line with or without long gaps.
+       The issue deadline counted one cycle for each group waiting in the
+       router, but a dense group holds the router for 15 to 30 bank cycles.
+       Groups in flight drained hundreds of cycles past the next boundary, so
+       the next pass was late, the summaries came after the deframer had fixed
+       the flag, and delivery read slots whose flips were still queued.
+     - serious
+     - The router admits a group at its first scatter step only if a bound
+       built from registered state says that its store updates, and the flips
+       of a departing-pair group, are applied before a boundary 449 cycles
+       after this one. The first group that fails the bound and every later
+       group of the pass are dropped whole and counted as skipped, and the
+       scheduler stops issue. The write-back travels with the group and is
+       sent at its first scatter step, so a dropped group leaves nothing in
+       the store.
+     - ``LoopEmptyAtBoundary``, ``UpdatesAppliedAtBoundary``,
+       ``CutDropsRest``, ``rx_decode_dense_*`` and ``rx_decode_deadline_*``
 
 Store bank interleave
 ---------------------

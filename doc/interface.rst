@@ -474,7 +474,7 @@ same pass is reflected in its syndromes. Decoding with these rules is a
 function of the received blocks and ``RX_PASSES`` alone, and the model in
 ``dv/model`` computes it. The RTL output must equal the model's bit for bit
 while no group is skipped (``RX_CNT_SKIPPED`` stays zero). A pass that skips
-groups issues the first groups of its pairs in issue order, as many as its
+groups applies the first groups of its pairs in issue order, as many as its
 unmarked pairs hold less those counted as skipped, and from then on the RTL
 output must equal the model run over exactly those groups.
 
@@ -504,8 +504,16 @@ groups of a late pass that decode newer pairs do not delay the summaries. A
 pass whose first read waits for groups of the previous pass is a late pass and
 is counted in ``RX_CNT_LATE_PASSES``. Issue stops when the cycles left before
 a boundary that comes 449 cycles after this one no longer cover the drain of
-the groups already in flight. Groups not issued by then are skipped and
-counted in ``RX_CNT_SKIPPED``. The issue, pair interlock and capture rules were
+the groups already in flight. The router applies a group only if its bound
+says that the group's store updates, and for a group of the departing pair
+its flips, are applied before that boundary. The bound takes each store
+FIFO as full unless all were calm (at most ``PLM_STORE_CALM_MARK`` entries),
+adds the group's entries at 2 cycles each in a store bank and 3 in a window
+bank, and leaves one cycle for every group still in flight. The first group
+that fails the bound and every later group of the pass are dropped whole, and
+issue stops. Groups not issued and groups dropped are skipped and counted in
+``RX_CNT_SKIPPED``, so the applied groups are always a prefix of the issue
+order. The issue, pair interlock and capture rules were
 checked in a reduced model (``make model``) before the RTL was written. That
 model leaves out the issue deadline and ``RX_PASSES``, and ``model/README.rst``
 lists what else it leaves out.

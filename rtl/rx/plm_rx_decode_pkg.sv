@@ -62,7 +62,7 @@ package plm_rx_decode_pkg;
   localparam int unsigned PLM_FLIP_SERVICE = 3;
 
   // Store FIFO fill at or below which a bank reports itself calm to the router
-  localparam int unsigned PLM_STORE_CALM_MARK = 2;
+  localparam int unsigned PLM_STORE_CALM_MARK = 4;
 
   // Cycles from the router output to an applied entry, and spare cycles before a boundary
   localparam int unsigned PLM_SETTLE_CYCLES = 6;
