@@ -24,20 +24,23 @@ module plm_route_fifo_props
     input logic                                take_i,
     input logic                                follow_i,
     input logic           [         WIDTH-2:0] payload_i,
-    input logic router_cut_i
+    input logic                                cut_i
 );
 
   localparam int unsigned CountW = $clog2(DEPTH + 1);
   localparam int unsigned SinceW = $clog2(WORDS + 1);
   localparam int unsigned TotalW = $clog2(CREDITS + ISSUE_TO_RETIRE + DEPTH + 2);
 
-  logic credit_return;
+  logic [PLM_ROUTER_FIFO_W-1:0] credit_return;
   logic [PLM_ROUTER_FIFO_W-1:0] backlog;
+  logic [PLM_ROUTER_FIFO_W-1:0] dropped;
+  logic cut_q;
+  logic flush;
+  logic refuse;
   logic issue;
   plm_pair_slot_t issue_slot;
   plm_group_t issue_group;
   logic loop_empty;
-  logic [PLM_INFLIGHT_W-1:0] inflight;
   logic summary_clear;
   logic [PLM_CNT_INC_W-1:0] skipped_inc;
   logic late_pass;
@@ -59,14 +62,13 @@ module plm_route_fifo_props
       .credit_return_i (credit_return),
       .retire_i        (credit_return),
       .router_backlog_i(backlog),
-      .router_cut_i    (router_cut_i),
-      .dropped_i       (1'b0),
+      .router_cut_i    (cut_q),
+      .dropped_i       (dropped),
       .summary_taken_i (summary_taken_i),
       .issue_o         (issue),
       .issue_slot_o    (issue_slot),
       .issue_group_o   (issue_group),
       .loop_empty_o    (loop_empty),
-      .inflight_o      (inflight),
       .summary_clear_o (summary_clear),
       .skipped_inc_o   (skipped_inc),
       .late_pass_o     (late_pass),
@@ -110,17 +112,26 @@ module plm_route_fifo_props
   logic follow;
   logic [WIDTH-1:0] push_data;
 
-  assign follow = push && follow_i && !followed_q;
+  assign follow = push && !refuse && follow_i && !followed_q;
   assign push_data = {follow, payload_i};
 
   // Pop whenever the router side takes, with any stalls
+  // A cut in any cycle flushes the FIFO, and the rest of the pass is refused at its input.
   logic [CountW-1:0] count;
   logic [WIDTH-1:0] head;
   logic pop;
 
-  assign pop = count != '0 && take_i;
-  assign credit_return = pop;
+  assign flush = cut_i && !cut_q;
+  assign refuse = push && (flush || cut_q);
+  assign pop = count != '0 && take_i && !flush;
+  assign dropped = (flush ? PLM_ROUTER_FIFO_W'(count) : '0) + PLM_ROUTER_FIFO_W'(refuse);
+  assign credit_return = PLM_ROUTER_FIFO_W'(pop) + dropped;
   assign backlog = PLM_ROUTER_FIFO_W'(count);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cut_q <= 1'b0;
+    else cut_q <= !boundary_i && (cut_q || flush);
+  end
 
   plm_route_fifo #(
       .DEPTH(DEPTH),
@@ -128,9 +139,10 @@ module plm_route_fifo_props
   ) u_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .push_i     (push),
+      .push_i     (push && !refuse),
       .push_data_i(push_data),
       .pop_i      (pop),
+      .flush_i    (flush),
       .count_o    (count),
       .head_o     (head)
   );
@@ -153,6 +165,8 @@ module plm_route_fifo_props
         waiting_q  <= 1'b1;
         ahead_q    <= count - CountW'(pop);
         payload_q  <= payload_i;
+      end else if (flush) begin
+        waiting_q <= 1'b0;
       end else if (waiting_q && pop) begin
         if (ahead_q == '0) waiting_q <= 1'b0;
         else ahead_q <= ahead_q - 1'b1;
@@ -197,6 +211,8 @@ module plm_route_fifo_props
       ReachPopWhenFull : cover (32'(count) == DEPTH && pop);
       ReachFollowedBehindFull : cover (pop && turn && full_q && head[WIDTH-1]);
       ReachPushAndPop : cover (push && pop && 32'(count) == DEPTH - 1);
+      ReachFlushWhenFull : cover (flush && 32'(count) == DEPTH);
+      ReachRefusedArrival : cover (refuse && cut_q);
     end
   end
 `endif

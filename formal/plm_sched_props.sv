@@ -21,21 +21,22 @@ module plm_sched_props
     input logic           [PLM_PAIR_SLOTS-1:0] pair_marked_i,
     input logic                                summary_taken_i,
     input logic                                stall_i,
-    input logic router_cut_i
+    input logic                                cut_i
 );
 
   localparam int unsigned CountW = $clog2(CREDITS + ISSUE_TO_RETIRE + 2);
   localparam int unsigned SinceW = $clog2(WORDS + 1);
   localparam int unsigned StallW = $clog2(ROUTER_STALLS + 2);
 
-  logic credit_return;
-  logic retire;
+  logic [PLM_ROUTER_FIFO_W-1:0] credit_return;
+  logic [PLM_ROUTER_FIFO_W-1:0] retire;
+  logic [PLM_ROUTER_FIFO_W-1:0] dropped;
+  logic cut_q;
   logic [PLM_ROUTER_FIFO_W-1:0] backlog;
   logic issue;
   plm_pair_slot_t issue_slot;
   plm_group_t issue_group;
   logic loop_empty;
-  logic [PLM_INFLIGHT_W-1:0] inflight;
   logic summary_clear;
   logic [PLM_CNT_INC_W-1:0] skipped_inc;
   logic late_pass;
@@ -57,14 +58,13 @@ module plm_sched_props
       .credit_return_i (credit_return),
       .retire_i        (retire),
       .router_backlog_i(backlog),
-      .router_cut_i    (router_cut_i),
-      .dropped_i       (1'b0),
+      .router_cut_i    (cut_q),
+      .dropped_i       (dropped),
       .summary_taken_i (summary_taken_i),
       .issue_o         (issue),
       .issue_slot_o    (issue_slot),
       .issue_group_o   (issue_group),
       .loop_empty_o    (loop_empty),
-      .inflight_o      (inflight),
       .summary_clear_o (summary_clear),
       .skipped_inc_o   (skipped_inc),
       .late_pass_o     (late_pass),
@@ -94,14 +94,24 @@ module plm_sched_props
 
   // Carry each issued group ISSUE_TO_RETIRE cycles to the router, which retires one group a
   // cycle and returns its credit, stalling at most ROUTER_STALLS cycles between boundaries
+  // The router can cut a pass in any cycle. It then drops every group it holds at once and
+  // every later arrival of the pass as it comes, and the scheduler sees the cut a cycle later.
   logic [ISSUE_TO_RETIRE-1:0] pipe_q;
   logic [CountW-1:0] router_q;
   logic [StallW-1:0] stalls_q;
   logic [CountW-1:0] outstanding;
   logic stall;
+  logic arrival;
+  logic cut;
+  logic served;
 
   assign stall = stall_i && 32'(stalls_q) < ROUTER_STALLS;
-  assign retire = router_q != '0 && !stall;
+  assign arrival = pipe_q[ISSUE_TO_RETIRE-1];
+  assign cut = cut_i && !cut_q && router_q != '0;
+  assign served = router_q != '0 && !stall && !cut;
+  assign dropped = (cut ? PLM_ROUTER_FIFO_W'(router_q) : '0) +
+      PLM_ROUTER_FIFO_W'(arrival && (cut || cut_q));
+  assign retire = PLM_ROUTER_FIFO_W'(served) + dropped;
   assign credit_return = retire;
   assign backlog = PLM_ROUTER_FIFO_W'(router_q);
 
@@ -110,11 +120,14 @@ module plm_sched_props
       pipe_q   <= '0;
       router_q <= '0;
       stalls_q <= '0;
+      cut_q    <= 1'b0;
     end else begin
-      pipe_q   <= {pipe_q, issue};
-      router_q <= router_q + CountW'(pipe_q[ISSUE_TO_RETIRE-1]) - CountW'(retire);
+      pipe_q <= {pipe_q, issue};
+      if (cut || cut_q) router_q <= '0;
+      else router_q <= router_q + CountW'(arrival) - CountW'(served);
       if (boundary_i) stalls_q <= '0;
       else if (stall && router_q != '0) stalls_q <= stalls_q + 1'b1;
+      cut_q <= !boundary_i && (cut_q || cut);
     end
   end
 

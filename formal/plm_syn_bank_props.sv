@@ -59,7 +59,7 @@ module plm_syn_bank_props
       .arrive_i          (arrive_i),
       .upd_i             (upd),
       .upd_room_o        (room),
-      .upd_calm_o        (),
+      .upd_level_o       (),
       .pair_code_i       (pair_code),
       .summary_draining_i(summary_draining_i),
       .summary_nonzero_o (summary_nonzero),

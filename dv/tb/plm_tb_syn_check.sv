@@ -15,7 +15,7 @@ module plm_tb_syn_check
     input plm_writeback_t                       writeback_i,
     input plm_bank_op_t                         upd_i          [ PLM_STORE_BANKS][PLM_ROUTE_K],
     input logic                                 issue_i,
-    input logic                                 retire_i,
+    input logic [PLM_ROUTER_FIFO_W-1:0]         retire_i,
     input logic                                 hold_i,
     input logic                                 extra_i,
     input logic           [  PLM_CNT_INC_W-1:0] skipped_inc_i,
@@ -323,7 +323,7 @@ module plm_tb_syn_check
           open_passes[$].issued++;
           open_passes[$].last_issue = cycle - open_passes[$].start;
         end
-        if (retire_i) begin
+        for (int unsigned count = 0; count < 32'(retire_i); count++) begin
           for (int unsigned index = 0; index < open_passes.size(); index++) begin
             if (open_passes[index].groups < open_passes[index].issued) begin
               open_passes[index].groups++;

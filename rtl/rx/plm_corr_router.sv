@@ -12,20 +12,20 @@ module plm_corr_router
     input logic rst_ni,
     input logic boundary_i,
     input plm_pair_slot_t forming_pair_i,
-    input logic [PLM_INFLIGHT_W-1:0] inflight_i,
     input logic dec_valid_i,
     input plm_dec_group_t dec_group_i,
-    output logic credit_return_o,
-    output logic retire_o,
+    output logic [PLM_ROUTER_FIFO_W-1:0] credit_return_o,
+    output logic [PLM_ROUTER_FIFO_W-1:0] retire_o,
     output logic [PLM_ROUTER_FIFO_W-1:0] backlog_o,
     output plm_writeback_t writeback_o,
     output plm_bank_op_t upd_o[PLM_STORE_BANKS][PLM_ROUTE_K],
     input logic [PLM_STORE_BANKS-1:0] upd_room_i,
-    input logic [PLM_STORE_BANKS-1:0] upd_calm_i,
+    input logic [PLM_STORE_BANKS-1:0][PLM_LEVELS-1:0] upd_level_i,
     output plm_flip_entry_t flip_o[PLM_FLIP_BANKS][PLM_ROUTE_K],
     input logic [PLM_FLIP_BANKS-1:0] flip_room_i,
+    input logic [PLM_FLIP_BANKS-1:0][PLM_LEVELS-1:0] flip_level_i,
     output logic cut_o,
-    output logic drop_o,
+    output logic [PLM_ROUTER_FIFO_W-1:0] drop_o,
     output logic hold_o,
     output logic extra_o
 );
@@ -58,6 +58,8 @@ module plm_corr_router
   typedef logic [StepW-1:0] step_t;
   typedef logic [SlotW-1:0] slot_t;
   typedef logic [TargetW-1:0] target_t;
+  typedef logic [$clog2(StoreK + 1)-1:0] store_most_t;
+  typedef logic [$clog2(FlipK + 1)-1:0] flip_most_t;
 
   // Cycle and write port of the entry of each rank within its bank
   typedef struct packed {
@@ -229,12 +231,20 @@ module plm_corr_router
   logic a_free;
   logic pop;
   logic drop;
+  logic cut_q;
+  logic refuse;
+  logic [PLM_ROUTER_FIFO_W-1:0] dropped;
 
   assign b_last = step_q == last_step_q;
   assign emit = b_valid_q && !hold_q && !drop;
   assign b_free = !b_valid_q || drop || (b_last && !hold_q);
   assign a_free = !a_valid_q || b_free;
-  assign pop = fifo_count != '0 && a_free;
+  assign pop = fifo_count != '0 && a_free && !drop;
+
+  // Refuse the groups that arrive once the pass is cut, and those of the cut cycle
+  assign refuse = dec_valid_i && (cut_q || drop);
+  assign dropped = (drop ? PLM_ROUTER_FIFO_W'(1) + PLM_ROUTER_FIFO_W'(a_valid_q) + fifo_count : '0) +
+      PLM_ROUTER_FIFO_W'(refuse);
 
   // Input FIFO in a register file, never refused
   entry_t head;
@@ -245,14 +255,17 @@ module plm_corr_router
   ) u_route_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .push_i     (dec_valid_i),
+      .push_i     (dec_valid_i && !refuse),
       .push_data_i(entry_in),
       .pop_i      (pop),
+      .flush_i    (drop),
       .count_o    (fifo_count),
       .head_o     (head)
   );
 
-  assign credit_return_o = pop;
+  // Return the credits of a flushed FIFO and of refused groups at once
+  assign credit_return_o = PLM_ROUTER_FIFO_W'(pop) + (drop ? fifo_count : '0) +
+      PLM_ROUTER_FIFO_W'(refuse);
 
   // Stage A: derive the candidates and compare positions
   // Updates of one store entry name one position, because the bank count divides 480 and the
@@ -411,6 +424,29 @@ module plm_corr_router
     end
   end
 
+  // Find the most entries one step of the group sends to one bank
+  store_most_t store_most;
+  flip_most_t  flip_most;
+
+  always_comb begin
+    store_most = '0;
+    flip_most  = '0;
+    for (int unsigned count = 1; count <= StoreK; count++) begin
+      for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
+        if (a_q[candidate].leader && int'(leader_store_rank[candidate]) >= count - 1) begin
+          store_most = store_most_t'(count);
+        end
+      end
+    end
+    for (int unsigned count = 1; count <= FlipK; count++) begin
+      for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
+        if (flip_leader[candidate] && int'(leader_flip_rank[candidate]) >= count - 1) begin
+          flip_most = flip_most_t'(count);
+        end
+      end
+    end
+  end
+
   // Scale the crossing syndromes of each lane by the group
   plm_syn_t  group_factor;
   lane_syn_t column_delta;
@@ -427,6 +463,8 @@ module plm_corr_router
 
   info_t b_info_q;
   writeback_t b_writeback_q;
+  store_most_t b_store_most_q;
+  flip_most_t b_flip_most_q;
   ranked_t [Candidates-1:0] b_q;
   lane_syn_t b_column_delta_q;
   lane_syn_t b_row_delta_q;
@@ -437,7 +475,7 @@ module plm_corr_router
       step_q <= '0;
       last_step_q <= '0;
     end else if (b_free) begin
-      b_valid_q <= a_valid_q;
+      b_valid_q <= a_valid_q && !drop;
       step_q <= '0;
       last_step_q <= last_step;
     end else if (emit) begin
@@ -449,6 +487,8 @@ module plm_corr_router
     if (b_free) begin
       b_info_q <= a_info_q;
       b_writeback_q <= a_writeback_q;
+      b_store_most_q <= store_most;
+      b_flip_most_q <= flip_most;
       for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
         b_q[candidate] <= ranked[candidate];
       end
@@ -593,14 +633,16 @@ module plm_corr_router
   logic [PLM_FLIP_BANKS-1:0][K-1:0][PLM_HALFROW_W-1:0] flip_halfrow_q;
   logic [PLM_FLIP_BANKS-1:0][K-1:0][PLM_FLIP_BYTE_W-1:0] flip_byte_q;
   logic [PLM_FLIP_BANKS-1:0][K-1:0][PLM_FLIP_MASK_W-1:0] flip_mask_q;
-  logic retire_q;
+  logic [PLM_ROUTER_FIFO_W-1:0] retire_q;
+  logic [PLM_ROUTER_FIFO_W-1:0] dropped_q;
   logic extra_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       upd_valid_q <= '0;
       flip_valid_q <= '0;
-      retire_q <= 1'b0;
+      retire_q <= '0;
+      dropped_q <= '0;
       extra_q <= 1'b0;
     end else begin
       for (int unsigned bank = 0; bank < PLM_STORE_BANKS; bank++) begin
@@ -613,7 +655,8 @@ module plm_corr_router
           flip_valid_q[bank][slot] <= emit && flip_d[bank][slot].valid;
         end
       end
-      retire_q <= (emit && b_last) || drop;
+      retire_q <= PLM_ROUTER_FIFO_W'(emit && b_last) + dropped;
+      dropped_q <= dropped;
       extra_q  <= emit && step_q != '0;
     end
   end
@@ -704,42 +747,55 @@ module plm_corr_router
     end
   end
 
-  // Admit a group at its first scatter step only if its work settles before the next boundary
-  // The bound takes every store FIFO as full unless all of them were calm two cycles before,
-  // adds the group's entries at the worst service interval, and leaves one cycle for each group
-  // still in flight behind it, which a cut drops one a cycle. A calm FIFO held at most
-  // PLM_STORE_CALM_MARK entries and has since taken at most two cycles of router writes. Flips of the departing pair are bounded as well, because its older block is
-  // delivered from the next boundary on. Once one group is dropped, every later group of the
-  // pass is dropped too, so the applied groups stay a prefix of the issue order.
+  // Admit a group at its first scatter step only if it ends in time
+  // Every admitted group must finish scattering before a boundary 449 cycles after the last
+  // one, so that the next pass starts with the loop empty. A group of the three oldest pairs
+  // must also have its store updates applied, because they change the pairs summarized at the
+  // boundary, and a group of the departing pair its flips, because its older block is delivered
+  // from then on. The first group that fails is dropped together with every group behind it,
+  // and later arrivals of the pass are refused, so the applied groups stay a prefix of the
+  // issue order and a cut costs no time.
+  //
+  // The router holds only while some bank FIFO is above its room mark. A bank that held at most
+  // X entries since the fill was sampled is above the mark for at most (X - mark) service
+  // intervals, 2 cycles in a store bank and 3 in a window bank, and the hold follows two cycles
+  // later. The sampled fill is the lowest reported level mark of the fullest bank. It is three
+  // cycles old at the decision, so the entries of the three emits before it are added, each
+  // weighed at the most entries that step sends to one bank.
   localparam int unsigned CycleW = $clog2(PLM_WORDS + 1);
-  localparam int unsigned UsedW = CycleW + 1;
+  localparam int unsigned ScatterLimit = PLM_WORDS - 3 - PLM_CUT_MARGIN;
   localparam int unsigned SettleLimit = PLM_WORDS - 1 - PLM_CUT_MARGIN;
+  localparam int unsigned HoldLag = 2;
+  localparam int unsigned StoreMark = PLM_UPD_FIFO_DEPTH - PLM_STORE_ROOM_MARK;
+  localparam int unsigned FlipMark = PLM_FLIP_FIFO_DEPTH - PLM_ROOM_MARK;
   localparam logic [CycleW-1:0] CycleMax = '1;
   localparam logic [PLM_PAIR_SLOT_W:0] DepartingStep = 2;
 
-  function automatic int unsigned store_cost(int unsigned step, int unsigned held);
-    return PLM_STORE_SERVICE * (held + StoreK * (step + 1)) + PLM_SETTLE_CYCLES;
-  endfunction
-
-  localparam int unsigned CalmHeld = PLM_STORE_CALM_MARK + 2 * StoreK;
-
-  function automatic int unsigned flip_cost(int unsigned step);
-    return PLM_FLIP_SERVICE * (PLM_FLIP_FIFO_DEPTH + FlipK * (step + 1)) + PLM_SETTLE_CYCLES;
+  function automatic int unsigned hold_bound(int unsigned held, int unsigned mark,
+                                             int unsigned service);
+    return held > mark ? service * (held - mark) + HoldLag : 0;
   endfunction
 
   logic [CycleW-1:0] cycle_q;
   logic [CycleW-1:0] cycle_d;
-  logic [UsedW-1:0] used;
+  logic [PLM_LEVELS-1:0] store_level_q;
+  logic [PLM_LEVELS-1:0] flip_level_q;
+  logic [PLM_LEVELS-1:0] store_level_d;
+  logic [PLM_LEVELS-1:0] flip_level_d;
+  store_most_t [1:0] store_emitted_q;
+  flip_most_t [1:0] flip_emitted_q;
+  store_most_t store_emitted;
+  flip_most_t flip_emitted;
+  store_most_t store_pending;
+  flip_most_t flip_pending;
+  logic [Steps-1:0] scatter_fits_d;
   logic [Steps-1:0] store_fits_d;
-  logic [Steps-1:0] calm_fits_d;
-  logic [Steps-1:0] calm_fits_q;
-  logic calm_q;
   logic [Steps-1:0] flip_fits_d;
+  logic [Steps-1:0] scatter_fits_q;
   logic [Steps-1:0] store_fits_q;
   logic [Steps-1:0] flip_fits_q;
   plm_pair_slot_t departing_q;
-  logic cut_q;
-  logic drop_q;
+  logic summarized;
   logic fits;
 
   always_comb begin
@@ -748,49 +804,99 @@ module plm_corr_router
     else cycle_d = cycle_q;
   end
 
-  // Compare the next cycle against every step count, one more group in flight allowed
-  assign used = UsedW'(cycle_d) + UsedW'(inflight_i) + UsedW'(1);
-
+  // Take the level of the fullest bank of each kind
   always_comb begin
-    for (int unsigned step = 0; step < Steps; step++) begin
-      store_fits_d[step] = cycle_d != CycleMax &&
-          SettleLimit >= store_cost(step, PLM_UPD_FIFO_DEPTH) &&
-          32'(used) <= SettleLimit - store_cost(step, PLM_UPD_FIFO_DEPTH);
-      calm_fits_d[step] = cycle_d != CycleMax && SettleLimit >= store_cost(step, CalmHeld) &&
-          32'(used) <= SettleLimit - store_cost(step, CalmHeld);
-      flip_fits_d[step] = cycle_d != CycleMax && SettleLimit >= flip_cost(step) &&
-          32'(used) <= SettleLimit - flip_cost(step);
+    store_level_d = '1;
+    flip_level_d  = '1;
+    for (int unsigned bank = 0; bank < PLM_STORE_BANKS; bank++) begin
+      store_level_d &= upd_level_i[bank];
+    end
+    for (int unsigned bank = 0; bank < PLM_FLIP_BANKS; bank++) begin
+      flip_level_d &= flip_level_i[bank];
     end
   end
 
-  assign fits = (store_fits_q[last_step_q] || (calm_q && calm_fits_q[last_step_q])) &&
+  // Weigh an emit at the most entries its step sends to one bank
+  assign store_emitted = last_step_q != '0 ? store_most_t'(StoreK) : b_store_most_q;
+  assign flip_emitted = last_step_q != '0 ? flip_most_t'(FlipK) : b_flip_most_q;
+  assign store_pending = b_valid_q ? store_emitted : '0;
+  assign flip_pending = b_valid_q ? flip_emitted : '0;
+
+  // Test every step count against the next cycle
+  always_comb begin
+    int unsigned store_held;
+    int unsigned flip_held;
+    int unsigned store_own;
+    int unsigned flip_own;
+    int unsigned hold;
+    int unsigned scatter_end;
+    store_held = PLM_UPD_FIFO_DEPTH;
+    flip_held  = PLM_FLIP_FIFO_DEPTH;
+    for (int level = PLM_LEVELS - 1; level >= 0; level--) begin
+      if (store_level_q[level]) store_held = plm_store_level_mark(level);
+      if (flip_level_q[level]) flip_held = plm_flip_level_mark(level);
+    end
+    store_held = store_held + 32'(store_emitted_q[0]) + 32'(store_emitted_q[1]) +
+        32'(store_pending);
+    flip_held = flip_held + 32'(flip_emitted_q[0]) + 32'(flip_emitted_q[1]) + 32'(flip_pending);
+    for (int unsigned step = 0; step < Steps; step++) begin
+      store_own = store_held + StoreK * (step + 1);
+      flip_own = flip_held + FlipK * (step + 1);
+      hold = hold_bound(store_own, StoreMark, PLM_STORE_SERVICE);
+      if (hold_bound(flip_own, FlipMark, PLM_FLIP_SERVICE) > hold) begin
+        hold = hold_bound(flip_own, FlipMark, PLM_FLIP_SERVICE);
+      end
+      scatter_end = 32'(cycle_d) + step + hold;
+      scatter_fits_d[step] = cycle_d != CycleMax && scatter_end <= ScatterLimit;
+      store_fits_d[step] = cycle_d != CycleMax &&
+          scatter_end + PLM_STORE_SERVICE * store_own + PLM_SETTLE_CYCLES <= SettleLimit;
+      flip_fits_d[step] = cycle_d != CycleMax &&
+          scatter_end + PLM_FLIP_SERVICE * flip_own + PLM_SETTLE_CYCLES <= SettleLimit;
+    end
+  end
+
+  // Select the bounds of the group's pair
+  always_comb begin
+    logic [PLM_PAIR_SLOT_W:0] step;
+    summarized = 1'b0;
+    for (int unsigned ahead = 0; ahead < 3; ahead++) begin
+      step = (PLM_PAIR_SLOT_W + 1)'(ahead);
+      if (b_info_q.slot == pair_slot_add(departing_q, step)) summarized = 1'b1;
+    end
+  end
+
+  assign fits = scatter_fits_q[last_step_q] && (!summarized || store_fits_q[last_step_q]) &&
       (b_info_q.slot != departing_q || flip_fits_q[last_step_q]);
-  assign drop = b_valid_q && step_q == '0 && (cut_q || !fits);
+  assign drop = b_valid_q && step_q == '0 && !fits;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycle_q <= CycleMax;
+      store_level_q <= '0;
+      flip_level_q <= '0;
+      store_emitted_q <= '0;
+      flip_emitted_q <= '0;
+      scatter_fits_q <= '0;
       store_fits_q <= '0;
-      calm_fits_q <= '0;
-      calm_q <= 1'b0;
       flip_fits_q <= '0;
       departing_q <= '0;
       cut_q <= 1'b0;
-      drop_q <= 1'b0;
     end else begin
       cycle_q <= cycle_d;
+      store_level_q <= store_level_d;
+      flip_level_q <= flip_level_d;
+      store_emitted_q <= {store_emitted_q[0], emit ? store_emitted : '0};
+      flip_emitted_q <= {flip_emitted_q[0], emit ? flip_emitted : '0};
+      scatter_fits_q <= scatter_fits_d;
       store_fits_q <= store_fits_d;
-      calm_fits_q <= calm_fits_d;
-      calm_q <= upd_calm_i == '1;
       flip_fits_q <= flip_fits_d;
       if (boundary_i) departing_q <= pair_slot_add(forming_pair_i, DepartingStep);
       cut_q <= !boundary_i && (cut_q || drop);
-      drop_q <= drop;
     end
   end
 
   assign cut_o  = cut_q;
-  assign drop_o = drop_q;
+  assign drop_o = dropped_q;
 
   // Count the groups not yet retired
   logic [PLM_ROUTER_FIFO_W-1:0] backlog_q;
@@ -799,7 +905,8 @@ module plm_corr_router
     if (!rst_ni) begin
       backlog_q <= '0;
     end else begin
-      backlog_q <= backlog_q + PLM_ROUTER_FIFO_W'(dec_valid_i) - PLM_ROUTER_FIFO_W'((emit && b_last) || drop);
+      backlog_q <= backlog_q + PLM_ROUTER_FIFO_W'(dec_valid_i) - PLM_ROUTER_FIFO_W'(emit && b_last) -
+          dropped;
     end
   end
 
@@ -853,7 +960,9 @@ module plm_corr_router
   `PLM_ASSERT(LanePositionsDiffer, clk_i, rst_ni, dec_valid_i |-> lane_repeats == '0)
   `PLM_ASSERT(StepInRange, clk_i, rst_ni, b_valid_q |-> step_q <= last_step_q)
   `PLM_ASSERT(DropBeforeScatter, clk_i, rst_ni, drop |-> step_q == '0 && !emit)
-  `PLM_ASSERT(CutDropsRest, clk_i, rst_ni, cut_q && b_valid_q && step_q == '0 |-> drop)
+  `PLM_ASSERT(CutLeavesRouterEmpty, clk_i, rst_ni,
+              cut_q |-> fifo_count == '0 && !a_valid_q && !b_valid_q)
+  `PLM_ASSERT(ScatterBeforeBoundary, clk_i, rst_ni, emit |-> 32'(cycle_q) <= ScatterLimit)
   `PLM_ASSERT(
       BacklogCountsStages, clk_i, rst_ni,
       backlog_q == fifo_count + PLM_ROUTER_FIFO_W'(a_valid_q) + PLM_ROUTER_FIFO_W'(b_valid_q))
@@ -864,6 +973,6 @@ module plm_corr_router
   `PLM_ASSERT_INIT(MarkCoversPipeline, PLM_ROOM_MARK >= 3 * FlipK)
   `PLM_ASSERT_INIT(StoreMarkCoversPipeline,
                    PLM_STORE_INFLIGHT >= 3 && PLM_STORE_ROOM_MARK >= PLM_STORE_INFLIGHT * StoreK)
-  `PLM_ASSERT_INIT(BacklogFits, Depth + 2 < (1 << PLM_ROUTER_FIFO_W))
+  `PLM_ASSERT_INIT(BacklogFits, Depth + 3 < (1 << PLM_ROUTER_FIFO_W))
 
 endmodule

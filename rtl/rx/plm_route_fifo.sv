@@ -17,6 +17,7 @@ module plm_route_fifo
     input  logic              push_i,
     input  logic [ WIDTH-1:0] push_data_i,
     input  logic              pop_i,
+    input  logic              flush_i,
     output logic [CountW-1:0] count_o,
     output logic [ WIDTH-1:0] head_o
 );
@@ -34,7 +35,12 @@ module plm_route_fifo
     return pointer == PointerW'(DEPTH - 1) ? '0 : pointer + 1'b1;
   endfunction
 
-  assign read_pointer_d = pop_i ? pointer_next(read_pointer_q) : read_pointer_q;
+  // Empty the FIFO on a flush, which never meets a push or a pop
+  always_comb begin
+    if (flush_i) read_pointer_d = write_pointer_q;
+    else if (pop_i) read_pointer_d = pointer_next(read_pointer_q);
+    else read_pointer_d = read_pointer_q;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -44,7 +50,7 @@ module plm_route_fifo
     end else begin
       if (push_i) write_pointer_q <= pointer_next(write_pointer_q);
       read_pointer_q <= read_pointer_d;
-      count_q <= count_q + CountW'(push_i) - CountW'(pop_i);
+      count_q <= flush_i ? '0 : count_q + CountW'(push_i) - CountW'(pop_i);
     end
   end
 
@@ -124,5 +130,6 @@ module plm_route_fifo
 
   `PLM_PROVE(FifoNeverFull, clk_i, rst_ni, !push_i || count_q < CountW'(DEPTH))
   `PLM_ASSERT(FifoPopHeld, clk_i, rst_ni, pop_i |-> count_q != '0)
+  `PLM_ASSERT(FlushAlone, clk_i, rst_ni, flush_i |-> !push_i && !pop_i)
 
 endmodule

@@ -187,6 +187,7 @@ module plm_rx_core
   // Decode the window
   plm_flip_entry_t flip[PLM_FLIP_BANKS][PLM_ROUTE_K];
   logic [PLM_FLIP_BANKS-1:0] flip_room;
+  logic [PLM_FLIP_BANKS-1:0][PLM_LEVELS-1:0] flip_level;
   logic [PLM_BLOCK_SLOTS-1:0] settled;
   logic [PLM_WM_TOTAL_W-1:0] corr_ones;
   logic [PLM_WM_TOTAL_W-1:0] corr_zeros;
@@ -213,6 +214,7 @@ module plm_rx_core
       .arrive_upd_i       (decode_updates_q),
       .flip_o             (flip),
       .flip_room_i        (flip_room),
+      .flip_level_i       (flip_level),
       .summary_valid_o    (summary_valid),
       .departing_nonzero_o(departing_nonzero),
       .departing_failed_o (departing_failed),
@@ -249,6 +251,7 @@ module plm_rx_core
       .read_data_o   (read_data),
       .flip_i        (flip),
       .flip_room_o   (flip_room),
+      .flip_level_o  (flip_level),
       .settled_o     (settled),
       .corr_ones_o   (corr_ones),
       .corr_zeros_o  (corr_zeros)

@@ -20,6 +20,7 @@ module plm_rx_decode
     input  plm_syn_upd_t                         arrive_upd_i       [PLM_RX_ROW_LANES],
     output plm_flip_entry_t                      flip_o             [  PLM_FLIP_BANKS][PLM_ROUTE_K],
     input  logic            [PLM_FLIP_BANKS-1:0] flip_room_i,
+    input  logic            [PLM_FLIP_BANKS-1:0][PLM_LEVELS-1:0] flip_level_i,
     output logic                                 summary_valid_o,
     output logic                                 departing_nonzero_o,
     output logic            [PLM_SLOT_CNT_W-1:0] departing_failed_o,
@@ -46,13 +47,12 @@ module plm_rx_decode
   plm_group_t issue_group;
   logic loop_empty;
   logic summary_clear;
-  logic credit_return;
-  logic retire;
+  logic [PLM_ROUTER_FIFO_W-1:0] credit_return;
+  logic [PLM_ROUTER_FIFO_W-1:0] retire;
   logic [PLM_ROUTER_FIFO_W-1:0] router_backlog;
   logic summary_taken;
   logic router_cut;
-  logic router_drop;
-  logic [PLM_INFLIGHT_W-1:0] sched_inflight;
+  logic [PLM_ROUTER_FIFO_W-1:0] router_drop;
 
   plm_sched #(
       .ISSUE_TO_RETIRE(IssueToRetire)
@@ -73,7 +73,6 @@ module plm_rx_decode
       .issue_slot_o    (issue_slot),
       .issue_group_o   (issue_group),
       .loop_empty_o    (loop_empty),
-      .inflight_o      (sched_inflight),
       .summary_clear_o (summary_clear),
       .skipped_inc_o   (skipped_inc_o),
       .late_pass_o     (late_pass_o),
@@ -89,7 +88,7 @@ module plm_rx_decode
   plm_writeback_t writeback;
   plm_bank_op_t upd[PLM_STORE_BANKS][PLM_ROUTE_K];
   logic [PLM_STORE_BANKS-1:0] upd_room;
-  logic [PLM_STORE_BANKS-1:0] upd_calm;
+  logic [PLM_STORE_BANKS-1:0][PLM_LEVELS-1:0] upd_level;
   logic store_idle;
 
   plm_syn_store u_store (
@@ -109,7 +108,7 @@ module plm_rx_decode
       .writeback_i        (writeback),
       .upd_i              (upd),
       .upd_room_o         (upd_room),
-      .upd_calm_o         (upd_calm),
+      .upd_level_o        (upd_level),
       .summary_clear_i    (summary_clear),
       .summary_taken_o    (summary_taken),
       .summary_valid_o    (summary_valid_o),
@@ -198,7 +197,6 @@ module plm_rx_decode
       .rst_ni         (rst_ni),
       .boundary_i     (boundary_i),
       .forming_pair_i (forming_pair_i),
-      .inflight_i     (sched_inflight),
       .dec_valid_i    (dec_valid[0]),
       .dec_group_i    (dec_group),
       .credit_return_o(credit_return),
@@ -207,9 +205,10 @@ module plm_rx_decode
       .writeback_o    (writeback),
       .upd_o          (upd),
       .upd_room_i     (upd_room),
-      .upd_calm_i     (upd_calm),
+      .upd_level_i    (upd_level),
       .flip_o         (flip_o),
       .flip_room_i    (flip_room_i),
+      .flip_level_i   (flip_level_i),
       .cut_o          (router_cut),
       .drop_o         (router_drop),
       .hold_o         (router_hold_o),
@@ -236,15 +235,15 @@ module plm_rx_decode
   logic unused_idle;
   assign unused_idle = store_idle;
 
-  `PLM_ASSERT(CreditsNeverNegative, clk_i, rst_ni, credit_return |-> credits_used_q != '0)
+  `PLM_ASSERT(CreditsNeverNegative, clk_i, rst_ni, 32'(credit_return) <= 32'(credits_used_q))
   `PLM_ASSERT(CreditsWithinDepth, clk_i, rst_ni, 32'(credits_used_q) <= PLM_ROUTER_FIFO_DEPTH)
   `PLM_ASSERT(IssueHoldsCredit, clk_i, rst_ni,
-              issue |-> 32'(credits_used_q) < PLM_ROUTER_FIFO_DEPTH || credit_return)
+              issue |-> 32'(credits_used_q) < PLM_ROUTER_FIFO_DEPTH || credit_return != '0)
   `PLM_ASSERT(RouterFifoNeverOverflows, clk_i, rst_ni,
               32'(fifo_fill_q) + 32'(dec_valid[0]) <= PLM_ROUTER_FIFO_DEPTH + 32'(credit_return))
   `PLM_ASSERT(RouterFifoNeverUnderflows, clk_i, rst_ni,
-              credit_return |-> fifo_fill_q != '0 || dec_valid[0])
-  `PLM_ASSERT(RetireOfIssuedGroup, clk_i, rst_ni, retire |-> inflight_q != '0)
+              32'(credit_return) <= 32'(fifo_fill_q) + 32'(dec_valid[0]))
+  `PLM_ASSERT(RetireOfIssuedGroup, clk_i, rst_ni, 32'(retire) <= 32'(inflight_q))
   `PLM_ASSERT(PairAfterPreviousRetired, clk_i, rst_ni,
               issue && issue_group == '0 |-> inflight_q == '0)
   `PLM_ASSERT(LoopEmptyMeansNoneInFlight, clk_i, rst_ni, loop_empty |-> inflight_q == '0)
@@ -252,14 +251,16 @@ module plm_rx_decode
   `PLM_ASSERT(NoReadWithoutIssue, clk_i, rst_ni, !issue |-> ##PLM_STORE_READ_LATENCY !read_valid)
   `PLM_ASSERT(SummaryAfterBoundary, clk_i, rst_ni, boundary_i |=> !summary_taken)
 
-  // Every pass ends by the next boundary, its groups retired and their store updates applied
+  // End every pass by the next boundary, with the summarized pairs settled in the store
   `PLM_ASSERT(LoopEmptyAtBoundary, clk_i, rst_ni, boundary_i |-> inflight_q == '0)
 
 `ifndef SYNTHESIS
-  for (genvar bank = 0; bank < PLM_STORE_BANKS; bank++) begin : g_settled
-    `PLM_ASSERT(UpdatesAppliedAtBoundary, clk_i, rst_ni,
-                boundary_i |-> u_store.g_bank[bank].u_bank.fill_q == '0)
-  end
+  localparam logic [PLM_PAIR_SLOT_W:0] DrainingStep = 1;
+  localparam logic [PLM_PAIR_SLOT_W:0] DepartingStep = 2;
+
+  `PLM_ASSERT(SummarizedSettledAtBoundary, clk_i, rst_ni,
+              boundary_i |-> u_store.slot_idle[pair_slot_add(forming_pair_i, DrainingStep)] &&
+                  u_store.slot_idle[pair_slot_add(forming_pair_i, DepartingStep)])
 `endif
 
 endmodule

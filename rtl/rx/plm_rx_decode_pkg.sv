@@ -55,21 +55,38 @@ package plm_rx_decode_pkg;
   localparam int unsigned PLM_ROUTER_FIFO_W = $clog2(PLM_ROUTER_FIFO_DEPTH + 1);
 
   // Worst cycles between two entries a bank FIFO applies, store and window memory
-  // A store bank gives its read port to a write-back or an arrival first, and each of them
-  // comes at most once in any three cycles. A window bank needs a read and a write cycle for a
-  // flip and gives way to arrival writes and delivery reads.
+  // A store bank reads its FIFO head in every cycle that no write-back or arrival takes, and
+  // both follow the issue reads, which reach a bank at most once in any four cycles. A window
+  // bank needs a read and a write cycle for a flip and gives way to arrival writes and delivery
+  // reads. The router's admission bound rests on these intervals.
   localparam int unsigned PLM_STORE_SERVICE = 2;
   localparam int unsigned PLM_FLIP_SERVICE = 3;
 
-  // Store FIFO fill at or below which a bank reports itself calm to the router
-  localparam int unsigned PLM_STORE_CALM_MARK = 4;
+  // Fill marks a bank FIFO reports to the router, lowest first
+  // The last mark of each kind is the fill up to which the room flag stays high.
+  localparam int unsigned PLM_LEVELS = 4;
+
+  function automatic int unsigned plm_store_level_mark(int unsigned level);
+    case (level)
+      0: return 0;
+      1: return 2;
+      2: return 4;
+      default: return PLM_UPD_FIFO_DEPTH - PLM_STORE_ROOM_MARK;
+    endcase
+  endfunction
+
+  function automatic int unsigned plm_flip_level_mark(int unsigned level);
+    case (level)
+      0: return 0;
+      1: return 3;
+      2: return 8;
+      default: return PLM_FLIP_FIFO_DEPTH - PLM_ROOM_MARK;
+    endcase
+  endfunction
 
   // Cycles from the router output to an applied entry, and spare cycles before a boundary
   localparam int unsigned PLM_SETTLE_CYCLES = 6;
   localparam int unsigned PLM_CUT_MARGIN = 2;
-
-  // Groups between issue and retire, counted by the scheduler
-  localparam int unsigned PLM_INFLIGHT_W = 6;
 
   // Cycles from issue_i to the group's syndromes on the store outputs
   localparam int unsigned PLM_STORE_READ_LATENCY = 2;

@@ -18,17 +18,16 @@ module plm_sched
     input  plm_pair_slot_t                         forming_pair_i,
     input  logic           [     PLM_PASSES_W-1:0] passes_i,
     input  logic           [   PLM_PAIR_SLOTS-1:0] pair_marked_i,
-    input  logic                                   credit_return_i,
-    input  logic                                   retire_i,
+    input  logic           [PLM_ROUTER_FIFO_W-1:0] credit_return_i,
+    input  logic           [PLM_ROUTER_FIFO_W-1:0] retire_i,
     input  logic           [PLM_ROUTER_FIFO_W-1:0] router_backlog_i,
     input  logic                                   router_cut_i,
-    input  logic                                   dropped_i,
+    input  logic           [PLM_ROUTER_FIFO_W-1:0] dropped_i,
     input  logic                                   summary_taken_i,
     output logic                                   issue_o,
     output plm_pair_slot_t                         issue_slot_o,
     output plm_group_t                             issue_group_o,
     output logic                                   loop_empty_o,
-    output logic           [   PLM_INFLIGHT_W-1:0] inflight_o,
     output logic                                   summary_clear_o,
     output logic           [    PLM_CNT_INC_W-1:0] skipped_inc_o,
     output logic                                   late_pass_o,
@@ -240,7 +239,7 @@ module plm_sched
       pairs_left_q <= pairs_left_d;
       slot_q <= slot_d;
       group_q <= group_d;
-      credits_q <= credits_q - CreditW'(issue) + CreditW'(credit_return_i);
+      credits_q <= credits_q - CreditW'(issue) + credit_return_i;
       inflight_q <= inflight_d;
       loop_empty_q <= inflight_d == '0;
       inflight_slot_q <= inflight_slot_d;
@@ -262,7 +261,6 @@ module plm_sched
   assign issue_slot_o = issue_slot_q;
   assign issue_group_o = issue_group_q;
   assign loop_empty_o = loop_empty_q;
-  assign inflight_o = PLM_INFLIGHT_W'(inflight_q);
   assign summary_clear_o = summary_clear_q;
   assign skipped_inc_o = skipped_q;
   assign late_pass_o = late_pass_q;
@@ -273,11 +271,10 @@ module plm_sched
   `PLM_PROVE(GroupInRange, clk_i, rst_ni, group_q <= LastGroup)
   `PLM_PROVE(IssueWithCredit, clk_i, rst_ni, !issue || credits_q != '0)
   `PLM_PROVE(CreditsInRange, clk_i, rst_ni, 32'(credits_q) <= CREDITS)
-  `PLM_ASSERT(CreditReturnOwed, clk_i, rst_ni, credit_return_i |-> 32'(credits_q) < CREDITS)
-  `PLM_ASSERT(RetireOwed, clk_i, rst_ni, retire_i |-> inflight_q != '0)
+  `PLM_ASSERT(CreditReturnOwed, clk_i, rst_ni, 32'(credits_q) + 32'(credit_return_i) <= CREDITS)
+  `PLM_ASSERT(RetireOwed, clk_i, rst_ni, 32'(retire_i) <= 32'(inflight_q))
   `PLM_ASSERT(InflightBounded, clk_i, rst_ni, inflight_q != '1)
-  `PLM_ASSERT(DropOfGroupInFlight, clk_i, rst_ni, dropped_i |-> inflight_q != '0)
-  `PLM_ASSERT_INIT(InflightFitsPort, InflightW <= PLM_INFLIGHT_W)
+  `PLM_ASSERT(DropOfGroupInFlight, clk_i, rst_ni, 32'(dropped_i) <= 32'(inflight_q))
 
   // Read a new pair, and the first pair of a pass, only with no group in flight
   `PLM_PROVE(PairStartsEmpty, clk_i, rst_ni, !(issue && pair_start) || inflight_q == '0)

@@ -24,7 +24,7 @@ module plm_syn_bank
     input  plm_bank_op_t                        arrive_i,
     input  plm_bank_op_t                        upd_i             [   PLM_ROUTE_K],
     output logic                                upd_room_o,
-    output logic                                upd_calm_o,
+    output logic           [    PLM_LEVELS-1:0] upd_level_o,
     input  plm_code_e                           pair_code_i       [PLM_PAIR_SLOTS],
     input  logic                                summary_draining_i,
     output logic           [PLM_STORE_ROWS-1:0] summary_nonzero_o,
@@ -79,7 +79,7 @@ module plm_syn_bank
   pointer_t read_ptr_q;
   fill_t fill_q;
   logic room_q;
-  logic calm_q;
+  logic [PLM_LEVELS-1:0] level_q;
 
   // Arrival and write-back registers
   // Only the valid flags are reset, the payload registers are read under them.
@@ -319,7 +319,7 @@ module plm_syn_bank
       read_ptr_q <= '0;
       fill_q <= '0;
       room_q <= 1'b1;
-      calm_q <= 1'b1;
+      level_q <= '1;
     end else begin
       for (int unsigned entry = 0; entry < Depth; entry++) begin
         if (entry_write[entry]) begin
@@ -332,12 +332,14 @@ module plm_syn_bank
       read_ptr_q <= read_ptr_q + pointer_t'(serve_head);
       fill_q <= fill_d;
       room_q <= fill_d <= fill_t'(Depth - ROOM_MARK);
-      calm_q <= fill_d <= fill_t'(PLM_STORE_CALM_MARK);
+      for (int unsigned level = 0; level < PLM_LEVELS; level++) begin
+        level_q[level] <= fill_d <= fill_t'(plm_store_level_mark(level));
+      end
     end
   end
 
   assign upd_room_o = room_q;
-  assign upd_calm_o = calm_q;
+  assign upd_level_o = level_q;
 
   // Mark the spare write ports, which the router leaves idle
   for (genvar port = Writes; port < PLM_ROUTE_K; port++) begin : g_spare

@@ -20,6 +20,7 @@ module plm_window_mem
     output logic [READ_LANES-1:0][PLM_WM_HALF_BITS-1:0] read_data_o,
     input plm_flip_entry_t flip_i[PLM_FLIP_BANKS][PLM_ROUTE_K],
     output logic [PLM_FLIP_BANKS-1:0] flip_room_o,
+    output logic [PLM_FLIP_BANKS-1:0][PLM_LEVELS-1:0] flip_level_o,
     output logic [PLM_BLOCK_SLOTS-1:0] settled_o,
     output logic [PLM_WM_TOTAL_W-1:0] corr_ones_o,
     output logic [PLM_WM_TOTAL_W-1:0] corr_zeros_o
@@ -131,6 +132,7 @@ module plm_window_mem
         .read_data_o   (bank_data[bank]),
         .flip_i        (flip_i[bank]),
         .room_o        (flip_room_o[bank]),
+        .level_o       (flip_level_o[bank]),
         .pending_o     (bank_pending[bank]),
         .corr_ones_o   (bank_ones[bank]),
         .corr_zeros_o  (bank_zeros[bank])

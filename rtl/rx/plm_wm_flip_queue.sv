@@ -19,6 +19,7 @@ module plm_wm_flip_queue
     input  logic   [PORTS-1:0] push_valid_i,
     input  entry_t             push_entry_i[PORTS],
     output logic               room_o,
+    output logic   [PLM_LEVELS-1:0] level_o,
     output logic   [ FOLD-1:0] head_valid_o,
     output entry_t             head_o      [ FOLD],
     input  logic   [FoldW-1:0] pop_i
@@ -40,6 +41,7 @@ module plm_wm_flip_queue
   logic [PtrW-1:0] tail_q;
   logic [CountW-1:0] count_q;
   logic room_q;
+  logic [PLM_LEVELS-1:0] level_q;
 
   // Rank the pushed entries in port order
   logic [PORTS-1:0][PushW-1:0] rank;
@@ -98,15 +100,20 @@ module plm_wm_flip_queue
       tail_q  <= '0;
       count_q <= '0;
       room_q  <= 1'b1;
+      level_q <= '1;
     end else begin
       head_q  <= head_q + PtrW'(pop_i);
       tail_q  <= tail_q + PtrW'(pushed);
       count_q <= count_d;
       room_q  <= count_d <= CountW'(Depth - ROOM_MARK);
+      for (int unsigned level = 0; level < PLM_LEVELS; level++) begin
+        level_q[level] <= count_d <= CountW'(plm_flip_level_mark(level));
+      end
     end
   end
 
   assign room_o = room_q;
+  assign level_o = level_q;
 
   // Read one row of every way, then rotate the ways into head order
   logic [WayW-1:0] head_way;

@@ -19,8 +19,9 @@ module plm_corr_router_tb;
   // Design under test
   logic dec_valid;
   plm_dec_group_t dec_group;
-  logic credit_return;
-  logic retire;
+  logic [PLM_ROUTER_FIFO_W-1:0] credit_return;
+  logic [PLM_ROUTER_FIFO_W-1:0] retire;
+  logic [PLM_ROUTER_FIFO_W-1:0] dropped;
   logic [PLM_ROUTER_FIFO_W-1:0] backlog;
   plm_writeback_t writeback;
   plm_bank_op_t upd[StoreBanks][K];
@@ -30,9 +31,13 @@ module plm_corr_router_tb;
   logic hold;
   logic extra;
 
+  // Hold the boundary high and report every FIFO calm, so that every group is admitted
+  // The cut is tested in the decode loop bench, which has passes and boundaries.
   plm_corr_router u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .boundary_i     (1'b1),
+      .forming_pair_i ('0),
       .dec_valid_i    (dec_valid),
       .dec_group_i    (dec_group),
       .credit_return_o(credit_return),
@@ -41,8 +46,12 @@ module plm_corr_router_tb;
       .writeback_o    (writeback),
       .upd_o          (upd),
       .upd_room_i     (upd_room),
+      .upd_level_i    ('1),
       .flip_o         (flip),
       .flip_room_i    (flip_room),
+      .flip_level_i   ('1),
+      .cut_o          (),
+      .drop_o         (dropped),
       .hold_o         (hold),
       .extra_o        (extra)
   );
@@ -217,6 +226,7 @@ module plm_corr_router_tb;
       $fdisplay(trace, "W %0d %0d %0d %h %h %h", cycle, writeback.slot, writeback.group,
                 writeback.lane_valid, writeback.plain & writeback.lane_valid, writeback.value);
     end
+    if (dropped != '0) fail($sformatf("%0d groups dropped at cycle %0d", dropped, cycle));
     if (extra) begin
       extra_cycles++;
       $fdisplay(trace, "X %0d", cycle);

@@ -43,6 +43,7 @@ module plm_rx_decode_tb;
   plm_pair_slot_t arrive_slot[Lanes];
   plm_flip_entry_t flip[FlipBanks][K];
   logic [FlipBanks-1:0] flip_room;
+  logic [FlipBanks-1:0][PLM_LEVELS-1:0] flip_level;
   logic summary_valid;
   logic departing_nonzero;
   logic [PLM_SLOT_CNT_W-1:0] departing_failed;
@@ -66,6 +67,7 @@ module plm_rx_decode_tb;
       .arrive_upd_i       (arrive_upd),
       .flip_o             (flip),
       .flip_room_i        (flip_room),
+      .flip_level_i       (flip_level),
       .summary_valid_o    (summary_valid),
       .departing_nonzero_o(departing_nonzero),
       .departing_failed_o (departing_failed),
@@ -249,6 +251,7 @@ module plm_rx_decode_tb;
   // The room flag trails the fill by a cycle, as a flag registered from the fill count would.
   int unsigned flip_fill[FlipBanks];
   logic [FlipBanks-1:0] room_next;
+  logic [FlipBanks-1:0][PLM_LEVELS-1:0] level_next;
   logic stalled;
 
   // Sort the corrections of every decoded group by store bank and window bank
@@ -382,6 +385,9 @@ module plm_rx_decode_tb;
         end
         if (flip_fill[bank] > flip_fifo_most[owner]) flip_fifo_most[owner] = flip_fill[bank];
         if (flip_fill[bank] != 0 && !stalled) flip_fill[bank]--;
+        for (int unsigned level = 0; level < PLM_LEVELS; level++) begin
+          level_next[bank][level] = flip_fill[bank] <= plm_flip_level_mark(level);
+        end
       end
 
 
@@ -400,7 +406,8 @@ module plm_rx_decode_tb;
                        ));
         end
       end
-      if (dut.retire) begin
+      // Retire the groups in order, dropped ones with the applied one before them
+      for (int unsigned count = 0; count < 32'(dut.retire); count++) begin
         if (inflight.size() == 0) begin
           report_error($sformatf(
                        "period %0d cycle %0d: retire with no group in flight", period_now, cycle_now
@@ -408,14 +415,16 @@ module plm_rx_decode_tb;
         end else begin
           pass_end[inflight[0]] = cycles_since(inflight[0]);
           void'(inflight.pop_front());
-          if (cycle_count - issued_at[0] < issue_to_retire_least) begin
-            issue_to_retire_least = cycle_count - issued_at[0];
-          end
-          if (cycle_count - decoded_at[0] < decode_to_retire_least) begin
-            decode_to_retire_least = cycle_count - decoded_at[0];
+          if (dut.router_drop == 0) begin
+            if (cycle_count - issued_at[0] < issue_to_retire_least) begin
+              issue_to_retire_least = cycle_count - issued_at[0];
+            end
+            if (cycle_count - decoded_at[0] < decode_to_retire_least) begin
+              decode_to_retire_least = cycle_count - decoded_at[0];
+            end
           end
           void'(issued_at.pop_front());
-          void'(decoded_at.pop_front());
+          if (decoded_at.size() != 0) void'(decoded_at.pop_front());
         end
       end
 
@@ -585,6 +594,8 @@ module plm_rx_decode_tb;
     forming_pair = '0;
     passes = '0;
     flip_room = '1;
+    flip_level = '1;
+    level_next = '1;
     stalled = 1'b0;
     room_next = '1;
     errors = 0;
@@ -637,6 +648,7 @@ module plm_rx_decode_tb;
         drive_rows(period, cycle);
         stalled = stall_percent != 0 && ($urandom % 100) < stall_percent;
         flip_room = stalled ? '0 : room_next;
+        flip_level = level_next;
         dump_armed = period < periods && cycle == PeriodCycles - 1;
         @(negedge clk);
         if (dump_armed) begin

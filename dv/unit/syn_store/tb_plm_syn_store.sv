@@ -92,7 +92,7 @@ module tb_plm_syn_store;
       .writeback_i        (writeback),
       .upd_i              (upd),
       .upd_room_o         (upd_room),
-      .upd_calm_o         (),
+      .upd_level_o        (),
       .summary_clear_i    (summary_clear),
       .summary_taken_o    (summary_taken),
       .summary_valid_o    (summary_valid),
