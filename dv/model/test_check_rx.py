@@ -49,17 +49,28 @@ def line_words(code, frames, ber, seed):
     return channel.stream_to_words(line_stream(code, frames, ber, seed))
 
 
-def build_trace(words, passes_writes=(), passes=lambda period: 5, edges=None, timing=(0, LATENCY), slips=()):
+def build_trace(words, passes_writes=(), passes=lambda period: 5, edges=None, timing=(0, LATENCY), slips=(),
+                issued=None, traced=None):
     """Trace lines of a line with client words N valid words plus C cycles after their last line word.
 
     edges gives the edge of every valid line word (a continuous line by default), timing is (N, C)
-    and slips holds (line word, dropped) of every slip record.
+    and slips holds (line word, dropped) of every slip record. issued cuts the passes of the
+    model as in WindowDecoder, and traced, a dict of period to (groups issued, groups skipped),
+    adds pass records, with the boundary two valid words after the start of the block.
     """
     stream = channel.words_to_stream(words)
-    result = receive_stream(stream, passes)
+    result = receive_stream(stream, passes, issued=issued)
     records = {}
     if edges is None:
         edges = [FIRST_WORD_EDGE + index for index in range(len(words))]
+    boundaries = [edges[start // frame.W + 2] for _, start in sorted(result.starts.items())
+                  if start // frame.W + 2 < len(edges)]
+    for period, (groups, skipped) in sorted((traced or {}).items()):
+        if period + 1 < len(boundaries):
+            written = boundaries[period + 1]
+            records.setdefault(written, []).append(format_record("P", written, str(boundaries[period]), str(groups)))
+            if skipped:
+                records.setdefault(written, []).append(format_record("K", written, str(skipped)))
     for edge, word in zip(edges, words):
         records.setdefault(edge, []).append(format_record("I", edge, hex512(word)))
     for edge, address, data in passes_writes:
@@ -147,6 +158,7 @@ def main():
         link_cases()
     if options.group in ("all", "base"):
         base_cases()
+        cut_cases()
         reset_cases()
 
     print(f"test_check_rx: {len(failures)} failures in {time.time() - start:.1f} s")
@@ -201,6 +213,29 @@ def base_cases():
     expect(not judge(lines), f"a trace with an RX_PASSES change fails: {judge(lines)[:1]}")
     wrong = build_trace(words, [(write_edge, 0x020, 1)], lambda period: 5 if period <= 6 else 1)
     expect(judge(wrong), "a change applied two periods early passes")
+
+
+def cut_cases():
+    print("T4 line with errors and passes cut short by the issue deadline", flush=True)
+    words = line_words(gf.CODE_T4, 22, 3.0e-3, 11)
+    traced = {period: (300, 0) for period in range(7, 16)}
+    traced.update({9: (130, 170), 10: (0, 300), 11: (0, 300), 12: (7, 293)})
+    cut = {period: groups for period, (groups, _) in traced.items()}
+    lines = build_trace(words, issued=cut.get, traced=traced)
+    found = judge(lines)
+    expect(not found, f"a trace with cut passes fails: {found[:1]}")
+    whole = build_trace(words, traced={period: (300, 0) for period in traced})
+    expect(whole != lines, "cutting two passes changes no client word")
+    claimed = build_trace(words, traced=traced)
+    expect(judge(claimed), "client words of whole passes pass against records of cut passes")
+    uncounted = dict(traced)
+    uncounted[9] = (130, 160)
+    found = judge(build_trace(words, issued=cut.get, traced=uncounted))
+    expect(any("counts 160 skipped" in text for text in found), "a skip count that misses groups passes")
+    beyond = dict(traced)
+    beyond[10] = (301, 0)
+    found = judge(build_trace(words, issued={**cut, 10: 301}.get, traced=beyond))
+    expect(any("its pairs hold 300" in text for text in found), "a pass beyond its pairs passes")
 
 
 def epoch_bounds(checker):

@@ -15,9 +15,11 @@ package plm_tb_pkg;
     TRACE_I = 5,
     TRACE_X = 6,
     TRACE_Q = 7,
-    TRACE_S = 8
+    TRACE_S = 8,
+    TRACE_P = 9,
+    TRACE_K = 10
   } trace_kind_e;
-  localparam int unsigned TRACE_KINDS = 9;
+  localparam int unsigned TRACE_KINDS = 11;
 
   typedef struct {
     trace_kind_e kind;

@@ -21,6 +21,7 @@ dv/tb/plm_tb_rx_driver.sv
 dv/tb/plm_tb_line_channel.sv
 dv/tb/plm_tb_rx_monitor.sv
 dv/tb/plm_tb_syn_check.sv
+dv/tb/plm_tb_pass_trace.sv
 dv/tb/plm_tb_cover.sv
 dv/tb/plm_tb_cover_decode.sv
 dv/tb/tb_top.sv

@@ -24,6 +24,9 @@ BLOCK_WORDS = BLOCK_BITS // frame.W
 # Blocks after a marked block whose older pairs were never decoded, so noise may flag them
 EXCUSED_AFTER_MARK = 2
 
+# A skip reported this soon after a boundary belongs to the pass that the boundary cut short
+SKIP_REPORT_CYCLES = 8
+
 # Boundary of period j is the edge of the word holding the first bit of block j plus an
 # offset the specification leaves open. Every offset in this range is tried.
 BOUNDARY_OFFSETS = range(-BLOCK_BITS // frame.W // 2, BLOCK_BITS // frame.W)
@@ -42,6 +45,8 @@ class Epoch:
     beat_edges: list = field(default_factory=list)
     reads: list = field(default_factory=list)
     slips: list = field(default_factory=list)
+    passes: list = field(default_factory=list)
+    skips: list = field(default_factory=list)
 
     def continuous(self):
         return all(later - earlier == 1 for earlier, later in zip(self.edges, self.edges[1:]))
@@ -169,6 +174,10 @@ class RxCheck:
                     epoch.slips.append((edge, int(record.fields[0])))
             elif record.kind == "X" and epoch is None:
                 self.fail(f"edge {edge}: client word while the receiver is in reset")
+            elif record.kind == "P" and epoch is not None and int(record.fields[0]) >= epoch.start:
+                epoch.passes.append((int(record.fields[0]), int(record.fields[1]), edge))
+            elif record.kind == "K" and epoch is not None:
+                epoch.skips.append((edge, int(record.fields[0])))
         self.epochs = splitter.epochs
 
     # Expected deliveries of one epoch for one boundary offset
@@ -218,6 +227,11 @@ class RxCheck:
         print(f"check_rx: {label}: model declares {framing.slips} slips, {losses} losses of lock and "
               f"{sum(take.kind == 'lock' for take in takes) - 1} relocks", flush=True)
 
+        passes = self.pass_periods(label, epoch, starts)
+        if passes is None:
+            return
+        issued = {period: groups for period, (_, groups, _) in passes.items()}
+
         # Try every boundary offset that the RX_STATUS reads allow
         schedules = {}
         for offset in BOUNDARY_OFFSETS:
@@ -233,7 +247,7 @@ class RxCheck:
         best = None
         for periods, offsets in schedules.items():
             result = receive_stream(stream, lambda period, table=periods: table[min(period, len(table) - 1)],
-                                    framing)
+                                    framing, issued.get)
             mismatch = self.compare(epoch, result)
             if best is None or mismatch[0] > best[1][0]:
                 best = (result, mismatch, periods, offsets)
@@ -249,6 +263,7 @@ class RxCheck:
               f"{counters.corr_zeros}, failed codewords {counters.failed_cw}, bad blocks {counters.bad_blocks}, "
               f"slips {counters.slips}, overhead reads changed by the next pass {counters.overhead_changed} "
               f"of {counters.overhead_reads}", flush=True)
+        self.check_issue(label, epoch, result, passes)
         if problem is not None:
             self.fail(f"{label}: {problem}")
             return
@@ -265,6 +280,57 @@ class RxCheck:
               f"{EXCUSED_AFTER_MARK} after each {flagged[:8]}", flush=True)
         if flagged and self.trace.meta.get("rx_clean_after_startup") == "1":
             self.fail(f"{label}: block {flagged[0]} is flagged after start-up")
+
+    def pass_periods(self, label, epoch, starts):
+        """The traced pass of every block period as (boundary edge, groups issued, edge written).
+
+        A pass belongs to the period in whose first 450 valid line words its boundary falls.
+        """
+        found = {}
+        first_words = sorted((start // frame.W, period) for period, start in starts.items())
+        words = np.array([word for word, _ in first_words], dtype=np.int64)
+        for boundary, groups, written in epoch.passes:
+            word = int(np.searchsorted(epoch.edges, boundary, side="right")) - 1
+            place = int(np.searchsorted(words, word, side="right")) - 1
+            if place < 0 or word >= words[place] + BLOCK_WORDS:
+                if groups:
+                    self.fail(f"{label}: the pass starting at edge {boundary} issues {groups} groups outside "
+                              f"every block period")
+                    return None
+                continue
+            period = first_words[place][1]
+            if period in found:
+                self.fail(f"{label}: passes at edges {found[period][0]} and {boundary} both start in block "
+                          f"period {period}")
+                return None
+            found[period] = (boundary, groups, written)
+        return found
+
+    def check_issue(self, label, epoch, result, passes):
+        """Every pass issues the groups of its pairs less those counted as skipped."""
+        boundaries = sorted({boundary for boundary, _, _ in epoch.passes} |
+                            {written for _, _, written in epoch.passes})
+        owners = np.array(boundaries, dtype=np.int64)
+        skipped = {}
+        for edge, count in epoch.skips:
+            place = int(np.searchsorted(owners, edge - SKIP_REPORT_CYCLES, side="right")) - 1
+            if place >= 0:
+                skipped[boundaries[place]] = skipped.get(boundaries[place], 0) + count
+        cut = 0
+        for period, groups, issued in result.issue_counts:
+            boundary, _, written = passes[period]
+            count = skipped.get(boundary, 0)
+            if issued < groups:
+                cut += 1
+                print(f"check_rx: {label}: pass of period {period} (edge {boundary}) issues {issued} of "
+                      f"{groups} groups, {count} counted as skipped", flush=True)
+            if issued > groups:
+                self.fail(f"{label}: the pass of period {period} issues {issued} groups, its pairs hold {groups}")
+            elif written + SKIP_REPORT_CYCLES <= epoch.end and issued + count != groups:
+                self.fail(f"{label}: the pass of period {period} issues {issued} of {groups} groups and counts "
+                          f"{count} skipped")
+        print(f"check_rx: {label}: {len(result.issue_counts)} passes traced, {cut} cut short, "
+              f"{sum(count for _, count in epoch.skips)} groups counted as skipped", flush=True)
 
     def compare(self, epoch, result):
         """Number of client words that match, and the first problem or None."""

@@ -297,6 +297,7 @@ class RxResult:
     good_frames: set = field(default_factory=set)
     blocks: int = 0
     whole_blocks: int = 0
+    issue_counts: list = field(default_factory=list)
 
     def beats(self):
         return [beat for delivery in self.deliveries for beat in delivery.beats()]
@@ -319,11 +320,12 @@ def _block_bits(stream, start):
     return bits.reshape(frame.N, frame.N)
 
 
-def receive_stream(stream, passes=5, framing=None):
+def receive_stream(stream, passes=5, framing=None, issued=None):
     """Expected deliveries for a received bit stream of whole valid line words, or None without lock.
 
     The lock block is marked, and the two frames before it are neither delivered nor used.
-    passes is RX_PASSES in effect, a number or a function of the block period.
+    passes is RX_PASSES in effect, a number or a function of the block period. issued, when
+    given, names the groups that the pass of a period issued, see WindowDecoder.
     """
     if framing is None:
         framing = frame_stream(stream)
@@ -331,7 +333,7 @@ def receive_stream(stream, passes=5, framing=None):
         return None
     takes = framing.takes()
     result = RxResult(framing.first_good, takes[0].start, framing)
-    decoder = WindowDecoder(passes)
+    decoder = WindowDecoder(passes, issued)
     for step in framing.steps:
         if isinstance(step, Flush):
             result.marked.update(decoder.flush(step.period))
@@ -351,6 +353,7 @@ def receive_stream(stream, passes=5, framing=None):
 
     decoder.counters.slips = framing.slips
     result.counters = decoder.counters
+    result.issue_counts = decoder.issue_counts
     return result
 
 

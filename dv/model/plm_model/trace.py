@@ -8,6 +8,7 @@ HEX32 = re.compile(r"^[0-9a-f]{8}$")
 HEX_ADDR = re.compile(r"^[0-9a-f]{3}$")
 EDGE = re.compile(r"^[0-9]+$")
 BIT = re.compile(r"^[01]$")
+COUNT = re.compile(r"^[0-9]+$")
 
 # Field checks of every record kind after the edge
 LAYOUT = {
@@ -20,6 +21,8 @@ LAYOUT = {
     "X": (HEX512, BIT, BIT),
     "Q": (BIT,),
     "S": (BIT,),
+    "P": (COUNT, COUNT),
+    "K": (COUNT,),
     "E": (),
 }
 

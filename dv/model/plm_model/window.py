@@ -9,6 +9,8 @@ from . import frame, gf
 WINDOW_BLOCKS = 6
 WINDOW_PAIRS = WINDOW_BLOCKS - 1
 DELIVERY_LAG = WINDOW_BLOCKS + 1
+GROUP = 8
+PAIR_GROUPS = frame.N // GROUP
 
 
 @dataclass
@@ -86,12 +88,16 @@ def own_code_differs(block):
 class WindowDecoder:
     """Decodes a stream of aligned blocks and delivers B(m-7) in period m.
 
-    passes is RX_PASSES in effect, either a number or a function of the period.
+    passes is RX_PASSES in effect, either a number or a function of the period. issued, when
+    given, is a function of the period that names how many groups the pass issued, or None for a
+    whole pass. Every pass so named is kept in issue_counts as (period, groups, groups issued).
     """
 
-    def __init__(self, passes=WINDOW_PAIRS):
+    def __init__(self, passes=WINDOW_PAIRS, issued=None):
         self.blocks = {}
         self.passes = passes
+        self.issued = issued
+        self.issue_counts = []
         self.counters = Counters()
 
     def passes_in(self, period):
@@ -120,7 +126,7 @@ class WindowDecoder:
             vote_before = overhead_vote(reader)
             count_before = trusted_count(reader, frame.SLOTS[departing.code])
 
-        self.run_pass(period)
+        self.run_pass(period, self.issued_codewords(period))
 
         # Count the reads that this pass would have answered differently
         if reader is not None:
@@ -151,6 +157,17 @@ class WindowDecoder:
                 continue
             pairs.append((older, newer))
         return pairs
+
+    def issued_codewords(self, period):
+        """Codewords of the pass in issue order that the design decoded, or None for all of them."""
+        if self.issued is None:
+            return None
+        issued = self.issued(period)
+        if issued is None:
+            return None
+        groups = PAIR_GROUPS * len(self.pass_pairs(period))
+        self.issue_counts.append((period, groups, issued))
+        return None if issued >= groups else GROUP * issued
 
     def run_pass(self, period, codewords=None):
         """One pass over the newest pairs, oldest first.
