@@ -917,6 +917,82 @@ task automatic test_link_long_lane(plm_code_e code);
   link_report_lane_counters(skipped, late);
 endtask
 
+typedef enum int unsigned {
+  LINK_DENSE_ALL,
+  LINK_DENSE_HALF
+} link_dense_e;
+
+localparam int unsigned LINK_DENSE_STRIDE = 32;
+localparam int unsigned LINK_DENSE_ROWS = PLM_N / LINK_DENSE_STRIDE;
+
+// Invert t bits in every column of a transmitted frame, in rows drawn from k, k + 32, ..., k + 448
+function automatic void link_dense_frame(longint frame, int unsigned first_row, link_dense_e rows,
+                                         int unsigned errors);
+  logic        [PLM_N-1:0] hit      [LINK_DENSE_ROWS];
+  int unsigned             choices  [$];
+  int unsigned             pick;
+  int unsigned             step;
+  step = rows == LINK_DENSE_HALF ? 2 : 1;
+  foreach (hit[i]) hit[i] = '0;
+  for (int unsigned col = 0; col < PLM_N; col++) begin
+    choices.delete();
+    for (int unsigned i = 0; i < LINK_DENSE_ROWS; i += step) choices.push_back(i);
+    for (int unsigned e = 0; e < errors; e++) begin
+      pick = random_below(random_state, choices.size());
+      hit[choices[pick]][col] = 1'b1;
+      choices.delete(pick);
+    end
+  end
+
+  // Add the flips in stream order, so that every edit goes to the end of the plan
+  foreach (hit[i]) begin
+    for (int unsigned col = 0; col < PLM_N; col++) begin
+      if (hit[i][col]) u_channel.flip(frame, first_row + i * LINK_DENSE_STRIDE, col);
+    end
+  end
+endfunction
+
+// Dense column errors from frame 6 on, t a column in rows 32 apart, five passes,
+// optionally with a long valid gap in the middle of every block period
+task automatic test_link_dense(plm_code_e code, link_dense_e rows, bit gaps);
+  localparam longint FirstDense = 6;
+  longint      last_frame = 18;
+  longint      total = 0;
+  int unsigned errors = code == PLM_CODE_T4 ? 4 : 3;
+  int unsigned first_row;
+  int unsigned cycles;
+  string       which = "every i";
+  logic [31:0] skipped;
+  logic [31:0] late;
+
+  // Keep row 0 out of the set, so the alignment word and the copies reach the framer intact
+  first_row = 1 + random_below(random_state, LINK_DENSE_STRIDE - 1);
+  if (rows == LINK_DENSE_HALF) which = "even i";
+  $display("[%0d] dense columns: %0d errors a column from frame %0d in rows %0d + 32 i, %s", edge_count,
+           errors, FirstDense, first_row, which);
+  for (longint frame = FirstDense; frame <= last_frame + 2; frame++) begin
+    link_dense_frame(frame, first_row, rows, errors);
+  end
+  if (gaps) begin
+    for (longint frame = 0; frame <= last_frame + 2; frame++) begin
+      cycles = 360 + random_below(random_state, 241);
+      u_channel.gap_before(link_word(frame, 0) + PLM_WORDS / 2, cycles);
+      total += cycles;
+    end
+    $display("[%0d] %0d cycles of planned gaps, one in the middle of every frame", edge_count, total);
+  end
+  link_limit(last_frame, total);
+  link_start(code, 0, 0.0, 1'b0);
+  link_run(frame_end_edge(last_frame) + total, 1'b1);
+  if (!link_seen_lock) fail("receiver never locked");
+  $display("[%0d] channel flipped %0d bits, left %0d valid gaps", edge_count,
+           u_channel.flipped_bits, u_channel.gap_cycles);
+
+  // Report the skips, which this load may cause, and require that no pass was late
+  link_report_lane_counters(skipped, late);
+  check_value("RX_CNT_LATE_PASSES", late, 32'h0);
+endtask
+
 // Run the named link test, found stays low for other names
 task automatic run_link_test(string name, output bit found);
   found = 1'b1;
@@ -951,6 +1027,13 @@ task automatic run_link_test(string name, output bit found);
     "rx_stuck_lane_t4": test_link_stuck_lane(PLM_CODE_T4);
     "rx_long_lane_t3": test_link_long_lane(PLM_CODE_T3);
     "rx_long_lane_t4": test_link_long_lane(PLM_CODE_T4);
+    "rx_dense_cols_t3": test_link_dense(PLM_CODE_T3, LINK_DENSE_ALL, 1'b0);
+    "rx_dense_cols_t4": test_link_dense(PLM_CODE_T4, LINK_DENSE_ALL, 1'b0);
+    "rx_dense_cols_half_t3": test_link_dense(PLM_CODE_T3, LINK_DENSE_HALF, 1'b0);
+    "rx_dense_cols_half_t4": test_link_dense(PLM_CODE_T4, LINK_DENSE_HALF, 1'b0);
+    "rx_dense_cols_gaps_t3": test_link_dense(PLM_CODE_T3, LINK_DENSE_ALL, 1'b1);
+    "rx_dense_cols_gaps_t4": test_link_dense(PLM_CODE_T4, LINK_DENSE_ALL, 1'b1);
+    "rx_dense_cols_gaps_half_t4": test_link_dense(PLM_CODE_T4, LINK_DENSE_HALF, 1'b1);
 
     // Generated receive lines, kept out of the receive group that tb_top dispatches
     "rx_wrap_switch": test_rx_line_file();
