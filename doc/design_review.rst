@@ -441,15 +441,18 @@ short of room holds only the router.
        the flag, and delivery read slots whose flips were still queued.
      - serious
      - The router admits a group at its first scatter step only if a bound
-       built from registered state says that its store updates, and the flips
-       of a departing-pair group, are applied before a boundary 449 cycles
-       after this one. The first group that fails the bound and every later
-       group of the pass are dropped whole and counted as skipped, and the
-       scheduler stops issue. The write-back travels with the group and is
-       sent at its first scatter step, so a dropped group leaves nothing in
-       the store.
-     - ``LoopEmptyAtBoundary``, ``UpdatesAppliedAtBoundary``,
-       ``CutDropsRest``, ``rx_decode_dense_*`` and ``rx_decode_deadline_*``
+       from registered bank fill levels says that it finishes scattering
+       before a boundary 449 cycles after the last one. Groups that change
+       the summarized pairs must also have their updates applied, and groups
+       of the departing pair their flips. The first group that fails is
+       dropped with the rest of the pass in one cycle, later arrivals are
+       refused, and all are counted as skipped. The write-back travels with
+       the group and is sent at its first scatter step, so a dropped group
+       leaves nothing in the store.
+     - ``ScatterBeforeBoundary``, ``LoopEmptyAtBoundary``,
+       ``SummarizedSettledAtBoundary``, ``CutLeavesRouterEmpty``,
+       ``rx_decode_row_set*``, ``rx_decode_dense_*`` and
+       ``rx_decode_deadline_*``
 
 Store bank interleave
 ---------------------

@@ -507,18 +507,42 @@ show no update, write-back or arrival of either summarized pair queued or in a
 bank pipeline. Only those three pairs change the two summarized pairs, so
 groups of a late pass that decode newer pairs do not delay the summaries. A
 pass whose first read waits for groups of the previous pass is a late pass and
-is counted in ``RX_CNT_LATE_PASSES``. Issue stops when the cycles left before
-a boundary that comes 449 cycles after this one no longer cover the drain of
-the groups already in flight. The router applies a group only if its bound
-says that the group's store updates, and for a group of the departing pair
-its flips, are applied before that boundary. The bound takes each store
-FIFO as full unless all were calm (at most ``PLM_STORE_CALM_MARK`` entries),
-adds the group's entries at 2 cycles each in a store bank and 3 in a window
-bank, and leaves one cycle for every group still in flight. The first group
-that fails the bound and every later group of the pass are dropped whole, and
-issue stops. Groups not issued and groups dropped are skipped and counted in
-``RX_CNT_SKIPPED``, so the applied groups are always a prefix of the issue
-order. The issue, pair interlock and capture rules were
+is counted in ``RX_CNT_LATE_PASSES``.
+
+Every pass ends before the next boundary, which you can take to come no
+earlier than 449 cycles after the last one (one early, as after a slip). The
+scheduler stops issue when the cycle after the boundary plus the groups
+waiting in the router exceeds 425. The router then admits each group, at its
+first scatter step, only if a bound says that the group finishes scattering by
+cycle 447, counted from the boundary as cycle 0, so that it retires before a
+boundary at cycle 449. A group of the departing pair, the draining pair of the next period
+or the pair after them must also have its crossing updates applied in the
+store by cycle 447, because those change the pairs summarized at the
+boundary. A group of the departing pair must have its flips applied in the
+window memory by then as well, because the older block of that pair is
+delivered from the boundary on. Crossing updates of newer pairs may still
+wait in a store bank at the boundary, because they are taken into the reads of
+the next pass.
+
+The bound rests on two service intervals. A store bank applies a queued
+update at least once every 2 cycles, and a window bank a queued flip at least
+once every 3 cycles. The router holds only while some bank FIFO is above its
+room mark (7 entries in a store bank, 16 in a window bank). Entries reach a
+bank in order, so only those beyond the mark can keep it above the mark, each
+for at most one service interval. The router counts the fill of the fullest
+bank of each kind from levels that every bank reports (store 0, 2, 4, 7, 10
+and 13 entries, window 0, 3, 8, 16, 22 and 27 entries), adds the entries of the two emits
+made since those levels were sampled and those of the group's own steps, and
+allows the resulting hold time. A simulation assertion
+(``ScatterBeforeBoundary``) checks every admitted group against cycle 447, so
+a service interval that does not hold in the RTL is caught by the tests.
+
+The first group that fails the bound is dropped together with every later
+group of the pass. The router empties its input FIFO and its stages in one
+cycle, refuses the groups of the pass still coming from the decoders, returns
+their credits at once, and issue stops. The groups not issued and the groups
+dropped are skipped and counted in ``RX_CNT_SKIPPED``, so the applied groups
+are always a prefix of the issue order. The issue, pair interlock and capture rules were
 checked in a reduced model (``make model``) before the RTL was written. That
 model leaves out the issue deadline and ``RX_PASSES``, and ``model/README.rst``
 lists what else it leaves out.
@@ -561,9 +585,9 @@ Dense corrections far above the target rates exceed these sizes. A group
 whose eight codewords each correct t bits that all cross into one store bank
 sends 15 updates to that bank (30 when half of the bits lie in the column
 part), which takes 5 (10) router cycles at 3 writes a cycle, and the bank
-applies one update a cycle. Several such groups in one pair hold the router
-until the issue deadline skips groups, which are counted in
-``RX_CNT_SKIPPED``.
+applies at most one update a cycle. Several such groups in one pass hold the
+router until the admission bound drops the rest of the pass, and the dropped
+groups are counted in ``RX_CNT_SKIPPED``.
 
 Store and window memory banks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -598,7 +622,7 @@ line lane with at most one correction a codeword sends at most one update a
 group to any bank. Only error patterns aimed at the codewords of one bank, such
 as several codewords of a group that correct bits in the columns or rows of
 that bank's 15 codewords, load a bank above one update a group. Several such
-groups in a pair hold the router until groups are skipped, as described above.
+groups in a pass hold the router until groups are skipped, as described above.
 
 The window memory keeps half-row ``w = 2 r + h`` of block slot ``s`` (``h`` set
 for columns 240 to 479) in bank ``(w + 16 (s mod 2)) mod 32``. The table gives
@@ -790,7 +814,8 @@ allow gets ``PSLVERR`` and changes nothing.
      - ``RX_CNT_SKIPPED``
      - RO
      - 0x0
-     - Snapshot of decoder groups skipped at the pass deadline
+     - Snapshot of decoder groups skipped, not issued before the pass deadline
+       or dropped by the router
    * - 0x048
      - ``RX_CNT_LATE_PASSES``
      - RO

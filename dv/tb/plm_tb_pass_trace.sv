@@ -2,12 +2,14 @@
 
 module plm_tb_pass_trace
   import plm_pkg::*;
+  import plm_rx_decode_pkg::*;
 (
     input logic                     clk_i,
     input logic                     rst_ni,
     input logic [             63:0] edge_i,
     input logic                     boundary_i,
     input logic                     issue_i,
+    input logic [PLM_ROUTER_FIFO_W-1:0] dropped_i,
     input logic [PLM_CNT_INC_W-1:0] skipped_inc_i
 );
 
@@ -16,7 +18,7 @@ module plm_tb_pass_trace
   longint      pass_edge = -1;
   int unsigned pass_issued = 0;
 
-  // Write every pass at the next boundary, by which it has issued its last group, and every
+  // Write every pass at the next boundary, by which it has applied its last group, and every
   // skip count on its own, because a pass can report skips after that boundary
   always @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -29,6 +31,9 @@ module plm_tb_pass_trace
         pass_issued = 0;
       end
       if (issue_i) pass_issued++;
+
+      // Take back the groups the router dropped, which were issued but never applied
+      pass_issued -= int'(dropped_i);
       if (skipped_inc_i != '0) trace_put(TRACE_K, $sformatf("K %0d %0d", edge_i, skipped_inc_i));
     end
   end
@@ -42,5 +47,6 @@ bind plm_rx_core plm_tb_pass_trace u_pass_trace (
     .edge_i       (tb_top.edge_count),
     .boundary_i   (u_decode.boundary_i),
     .issue_i      (u_decode.issue),
+    .dropped_i    (u_decode.router_drop),
     .skipped_inc_i(u_decode.skipped_inc_o)
 );

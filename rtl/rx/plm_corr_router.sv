@@ -756,16 +756,16 @@ module plm_corr_router
   // and later arrivals of the pass are refused, so the applied groups stay a prefix of the
   // issue order and a cut costs no time.
   //
-  // The router holds only while some bank FIFO is above its room mark. A bank that held at most
-  // X entries since the fill was sampled is above the mark for at most (X - mark) service
-  // intervals, 2 cycles in a store bank and 3 in a window bank, and the hold follows two cycles
-  // later. The sampled fill is the lowest reported level mark of the fullest bank. It is three
-  // cycles old at the decision, so the entries of the three emits before it are added, each
-  // weighed at the most entries that step sends to one bank.
+  // The router holds only while some bank FIFO is above its room mark. Entries reach a bank in
+  // order, so only those after the first mark-many can lift it above the mark, and each such
+  // entry keeps it there for at most one service interval, 2 cycles in a store bank and 3 in a
+  // window bank, and the hold follows two cycles later. The entries counted are the fill at the
+  // end of the cycle two before the decision, taken as the lowest level mark of the fullest
+  // bank, the entries of the two emits since, each weighed at the most its step sends to one
+  // bank, and the group's own steps before its last. The fill never exceeds the FIFO depth.
   localparam int unsigned CycleW = $clog2(PLM_WORDS + 1);
-  localparam int unsigned ScatterLimit = PLM_WORDS - 3 - PLM_CUT_MARGIN;
+  localparam int unsigned ScatterLimit = PLM_WORDS - 3;
   localparam int unsigned SettleLimit = PLM_WORDS - 1 - PLM_CUT_MARGIN;
-  localparam int unsigned HoldLag = 2;
   localparam int unsigned StoreMark = PLM_UPD_FIFO_DEPTH - PLM_STORE_ROOM_MARK;
   localparam int unsigned FlipMark = PLM_FLIP_FIFO_DEPTH - PLM_ROOM_MARK;
   localparam logic [CycleW-1:0] CycleMax = '1;
@@ -773,17 +773,15 @@ module plm_corr_router
 
   function automatic int unsigned hold_bound(int unsigned held, int unsigned mark,
                                              int unsigned service);
-    return held > mark ? service * (held - mark) + HoldLag : 0;
+    return held > mark ? service * (held - mark) : 0;
   endfunction
 
   logic [CycleW-1:0] cycle_q;
   logic [CycleW-1:0] cycle_d;
-  logic [PLM_LEVELS-1:0] store_level_q;
-  logic [PLM_LEVELS-1:0] flip_level_q;
-  logic [PLM_LEVELS-1:0] store_level_d;
-  logic [PLM_LEVELS-1:0] flip_level_d;
-  store_most_t [1:0] store_emitted_q;
-  flip_most_t [1:0] flip_emitted_q;
+  logic [PLM_LEVELS-1:0] store_level;
+  logic [PLM_LEVELS-1:0] flip_level;
+  store_most_t store_emitted_q;
+  flip_most_t flip_emitted_q;
   store_most_t store_emitted;
   flip_most_t flip_emitted;
   store_most_t store_pending;
@@ -806,13 +804,13 @@ module plm_corr_router
 
   // Take the level of the fullest bank of each kind
   always_comb begin
-    store_level_d = '1;
-    flip_level_d  = '1;
+    store_level = '1;
+    flip_level  = '1;
     for (int unsigned bank = 0; bank < PLM_STORE_BANKS; bank++) begin
-      store_level_d &= upd_level_i[bank];
+      store_level &= upd_level_i[bank];
     end
     for (int unsigned bank = 0; bank < PLM_FLIP_BANKS; bank++) begin
-      flip_level_d &= flip_level_i[bank];
+      flip_level &= flip_level_i[bank];
     end
   end
 
@@ -826,32 +824,35 @@ module plm_corr_router
   always_comb begin
     int unsigned store_held;
     int unsigned flip_held;
-    int unsigned store_own;
-    int unsigned flip_own;
-    int unsigned hold;
+    int unsigned store_before;
+    int unsigned flip_before;
+    int unsigned store_after;
+    int unsigned flip_after;
     int unsigned scatter_end;
     store_held = PLM_UPD_FIFO_DEPTH;
     flip_held  = PLM_FLIP_FIFO_DEPTH;
     for (int level = PLM_LEVELS - 1; level >= 0; level--) begin
-      if (store_level_q[level]) store_held = plm_store_level_mark(level);
-      if (flip_level_q[level]) flip_held = plm_flip_level_mark(level);
+      if (store_level[level]) store_held = plm_store_level_mark(level);
+      if (flip_level[level]) flip_held = plm_flip_level_mark(level);
     end
-    store_held = store_held + 32'(store_emitted_q[0]) + 32'(store_emitted_q[1]) +
-        32'(store_pending);
-    flip_held = flip_held + 32'(flip_emitted_q[0]) + 32'(flip_emitted_q[1]) + 32'(flip_pending);
+    store_held = store_held + 32'(store_emitted_q) + 32'(store_pending);
+    flip_held = flip_held + 32'(flip_emitted_q) + 32'(flip_pending);
+    if (store_held > PLM_UPD_FIFO_DEPTH) store_held = PLM_UPD_FIFO_DEPTH;
+    if (flip_held > PLM_FLIP_FIFO_DEPTH) flip_held = PLM_FLIP_FIFO_DEPTH;
     for (int unsigned step = 0; step < Steps; step++) begin
-      store_own = store_held + StoreK * (step + 1);
-      flip_own = flip_held + FlipK * (step + 1);
-      hold = hold_bound(store_own, StoreMark, PLM_STORE_SERVICE);
-      if (hold_bound(flip_own, FlipMark, PLM_FLIP_SERVICE) > hold) begin
-        hold = hold_bound(flip_own, FlipMark, PLM_FLIP_SERVICE);
-      end
-      scatter_end = 32'(cycle_d) + step + hold;
+      store_before = store_held + StoreK * step;
+      flip_before = flip_held + FlipK * step;
+      store_after = store_before + StoreK;
+      flip_after = flip_before + FlipK;
+      if (store_after > PLM_UPD_FIFO_DEPTH) store_after = PLM_UPD_FIFO_DEPTH;
+      if (flip_after > PLM_FLIP_FIFO_DEPTH) flip_after = PLM_FLIP_FIFO_DEPTH;
+      scatter_end = 32'(cycle_d) + step + hold_bound(store_before, StoreMark, PLM_STORE_SERVICE) +
+          hold_bound(flip_before, FlipMark, PLM_FLIP_SERVICE);
       scatter_fits_d[step] = cycle_d != CycleMax && scatter_end <= ScatterLimit;
       store_fits_d[step] = cycle_d != CycleMax &&
-          scatter_end + PLM_STORE_SERVICE * store_own + PLM_SETTLE_CYCLES <= SettleLimit;
+          scatter_end + PLM_STORE_SERVICE * store_after + PLM_SETTLE_CYCLES <= SettleLimit;
       flip_fits_d[step] = cycle_d != CycleMax &&
-          scatter_end + PLM_FLIP_SERVICE * flip_own + PLM_SETTLE_CYCLES <= SettleLimit;
+          scatter_end + PLM_FLIP_SERVICE * flip_after + PLM_SETTLE_CYCLES <= SettleLimit;
     end
   end
 
@@ -872,8 +873,6 @@ module plm_corr_router
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycle_q <= CycleMax;
-      store_level_q <= '0;
-      flip_level_q <= '0;
       store_emitted_q <= '0;
       flip_emitted_q <= '0;
       scatter_fits_q <= '0;
@@ -883,10 +882,8 @@ module plm_corr_router
       cut_q <= 1'b0;
     end else begin
       cycle_q <= cycle_d;
-      store_level_q <= store_level_d;
-      flip_level_q <= flip_level_d;
-      store_emitted_q <= {store_emitted_q[0], emit ? store_emitted : '0};
-      flip_emitted_q <= {flip_emitted_q[0], emit ? flip_emitted : '0};
+      store_emitted_q <= emit ? store_emitted : '0;
+      flip_emitted_q <= emit ? flip_emitted : '0;
       scatter_fits_q <= scatter_fits_d;
       store_fits_q <= store_fits_d;
       flip_fits_q <= flip_fits_d;

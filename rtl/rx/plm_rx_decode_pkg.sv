@@ -63,15 +63,17 @@ package plm_rx_decode_pkg;
   localparam int unsigned PLM_FLIP_SERVICE = 3;
 
   // Fill marks a bank FIFO reports to the router, lowest first
-  // The last mark of each kind is the fill up to which the room flag stays high.
-  localparam int unsigned PLM_LEVELS = 4;
+  // The fourth mark of each kind is the fill up to which the room flag stays high.
+  localparam int unsigned PLM_LEVELS = 6;
 
   function automatic int unsigned plm_store_level_mark(int unsigned level);
     case (level)
       0: return 0;
       1: return 2;
       2: return 4;
-      default: return PLM_UPD_FIFO_DEPTH - PLM_STORE_ROOM_MARK;
+      3: return PLM_UPD_FIFO_DEPTH - PLM_STORE_ROOM_MARK;
+      4: return 10;
+      default: return 13;
     endcase
   endfunction
 
@@ -80,7 +82,9 @@ package plm_rx_decode_pkg;
       0: return 0;
       1: return 3;
       2: return 8;
-      default: return PLM_FLIP_FIFO_DEPTH - PLM_ROOM_MARK;
+      3: return PLM_FLIP_FIFO_DEPTH - PLM_ROOM_MARK;
+      4: return 22;
+      default: return 27;
     endcase
   endfunction
 

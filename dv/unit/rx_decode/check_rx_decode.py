@@ -346,6 +346,8 @@ def main():
             fail(f"{skipped} groups skipped where none may be")
         if late or late_dumps:
             fail(f"{late} late passes and {late_dumps} passes in flight at the boundary where none may be")
+    if meta.get("require_no_late") and (late or late_dumps):
+        fail(f"{late} late passes and {late_dumps} passes in flight at the boundary where none may be")
     if meta.get("require_skip_past_marked") and not skips_past_marked:
         fail("no pass skips groups after passing over a marked pair")
     for name in meta["coverage"]:

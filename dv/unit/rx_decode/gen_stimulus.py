@@ -179,6 +179,28 @@ def plant_dense(received, sent, codes, block, groups, last, banks, split, budget
     return len(codewords) * t, background
 
 
+def plant_row_set(received, sent, codes, first_row, first_block, half):
+    """t errors in every column of every block from first_block on, in rows first_row + 32 j.
+
+    The rows of a column take turns over the set, so every row of the set, or of its first
+    half, is hit. The random errors of those blocks are left as they are.
+    """
+    rows = list(range(first_row, N, STORE_BANKS))
+    if half:
+        rows = rows[:(len(rows) + 1) // 2]
+    flipped = 0
+    for block in range(first_block, len(received)):
+        t = gf.T_OF_CODE[codes[block]]
+        bits = received[block]
+        plain = sent[block].reshape(N, N)
+        for column in range(N):
+            chosen = [rows[(column * t + error) % len(rows)] for error in range(t)]
+            for row in chosen:
+                bits[row, column] = plain[row, column] ^ 1
+            flipped += t
+    return flipped
+
+
 def clear_lines(received, sent, block, rows=(), columns=()):
     """Undo the random errors in whole rows and columns of a block."""
     bits = received[block]
@@ -371,6 +393,12 @@ def main():
                         help="groups at the end of the dense block's pair planted the same way")
     parser.add_argument("--dense-block", type=int, default=20)
     parser.add_argument("--dense-bank", default="5", help="comma-separated store banks")
+    parser.add_argument("--require-no-late", action="store_true",
+                        help="fail on a late pass or a pass in flight at a boundary, skipped groups allowed")
+    parser.add_argument("--row-set", type=int, default=-1,
+                        help="k of the row set k, k + 32, ..., k + 448 that carries t errors in every column")
+    parser.add_argument("--row-set-from", type=int, default=6, help="first block with the row set errors")
+    parser.add_argument("--row-set-half", action="store_true", help="use only the first half of the row set")
     parser.add_argument("--dense-split", action="store_true",
                         help="move half of each dense codeword's errors into the older block")
     parser.add_argument("--invert-block", type=int, default=-1,
@@ -419,6 +447,11 @@ def main():
         tail = f" and the last {options.dense_last}" if options.dense_last else ""
         print(f"block {options.dense_block}: {dense} errors in {options.dense_groups} dense groups{tail} "
               f"on bank {options.dense_bank}, {background} random errors, budget {budget}", flush=True)
+    if options.row_set >= 0:
+        flipped = plant_row_set(received, sent, codes, options.row_set, options.row_set_from,
+                                options.row_set_half)
+        print(f"blocks {options.row_set_from} on: {flipped} errors in rows {options.row_set} mod {STORE_BANKS}",
+              flush=True)
     if options.invert_block >= 0:
         # Invert a run of row lengths, so that every column of the block holds that many errors
         first_bit = 100 * N + 200
@@ -516,6 +549,7 @@ def main():
     meta = {
         "require_no_skip": bool(options.require_no_skip),
         "require_skip_past_marked": bool(options.require_skip_past_marked),
+        "require_no_late": bool(options.require_no_late),
         "coverage": (DIRECTED_COVERAGE if options.directed and options.passes == "5" else [])
         + [name for name in options.require_coverage.split(",") if name],
     }
