@@ -510,42 +510,44 @@ pass whose first read waits for groups of the previous pass is a late pass and
 is counted in ``RX_CNT_LATE_PASSES``.
 
 Every pass ends before the next boundary, which you can take to come no
-earlier than 449 cycles after the last one (one early, as after a slip). The
-scheduler stops issue when the cycle after the boundary plus the groups
-waiting in the router exceeds 425. The router then admits each group, at its
-first scatter step, only if a bound says that the group finishes scattering by
-cycle 447, counted from the boundary as cycle 0, so that it retires before a
-boundary at cycle 449. A group of the departing pair, the draining pair of the next period
-or the pair after them must also have its crossing updates applied in the
-store by cycle 447, because those change the pairs summarized at the
-boundary. A group of the departing pair must have its flips applied in the
-window memory by then as well, because the older block of that pair is
-delivered from the boundary on. Crossing updates of newer pairs may still
-wait in a store bank at the boundary, because they are taken into the reads of
-the next pass.
+earlier than 449 cycles after the last one (one early, as after a slip). Cycles
+are counted from the boundary as cycle 0. The scheduler stops issue when the
+cycle plus the groups waiting in the router exceeds 425. The router then
+admits each group, at its first scatter step, only if a bound says that the
+group finishes scattering by cycle 447, so that it retires before a boundary at
+cycle 449. A group of the three oldest pairs of the pass must also have its
+crossing updates applied in the store by cycle 447, because those pairs change
+the two pairs summarized at the boundary. A group of the departing pair must
+have its flips applied in the window memory by then as well, because the older
+block of that pair is delivered from the boundary on. Crossing updates of newer
+pairs may still wait in a store bank at the boundary, because they are taken
+into the reads of the next pass.
 
 The bound rests on two service intervals. A store bank applies a queued
 update at least once every 2 cycles, and a window bank a queued flip at least
 once every 3 cycles. The router holds only while some bank FIFO is above its
 room mark (7 entries in a store bank, 16 in a window bank). Entries reach a
 bank in order, so only those beyond the mark can keep it above the mark, each
-for at most one service interval. The router counts the fill of the fullest
-bank of each kind from levels that every bank reports (store 0, 2, 4, 7, 10
-and 13 entries, window 0, 3, 8, 16, 22 and 27 entries), adds the entries of the two emits
-made since those levels were sampled and those of the group's own steps, and
-allows the resulting hold time. A simulation assertion
-(``ScatterBeforeBoundary``) checks every admitted group against cycle 447, so
-a service interval that does not hold in the RTL is caught by the tests.
+for at most one service interval. The router takes the fill of the fullest
+bank of each kind from the levels that every bank reports (store 0, 2, 4, 7,
+10 and 13 entries, window 0, 3, 8, 16, 22 and 27 entries). It adds the entries
+of the two emits made since those levels were sampled and those of the group's
+own steps, and allows the resulting hold time. The simulation assertions
+``ScatterBeforeBoundary`` (every admitted group against cycle 447) and
+``SummarizedSettledAtBoundary`` catch a service interval that does not hold
+in the RTL.
 
 The first group that fails the bound is dropped together with every later
 group of the pass. The router empties its input FIFO and its stages in one
 cycle, refuses the groups of the pass still coming from the decoders, returns
 their credits at once, and issue stops. The groups not issued and the groups
 dropped are skipped and counted in ``RX_CNT_SKIPPED``, so the applied groups
-are always a prefix of the issue order. The issue, pair interlock and capture rules were
-checked in a reduced model (``make model``) before the RTL was written. That
-model leaves out the issue deadline and ``RX_PASSES``, and ``model/README.rst``
-lists what else it leaves out.
+are always a prefix of the issue order.
+
+The issue, pair interlock and capture rules were checked in a reduced model
+(``make model``) before the RTL was written. That model leaves out the issue
+deadline, the router's admission bound and ``RX_PASSES``, and
+``model/README.rst`` lists what else it leaves out.
 
 The bank FIFOs and the router's write ports were sized by simulation at the
 target rates (T3 at 2.0e-3 and T4 at 3.0e-3, five passes) so that extra router
