@@ -4,13 +4,13 @@ module plm_tb_pass_trace
   import plm_pkg::*;
   import plm_rx_decode_pkg::*;
 (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input logic [             63:0] edge_i,
-    input logic                     boundary_i,
-    input logic                     issue_i,
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic [                 63:0] edge_i,
+    input logic                         boundary_i,
+    input logic                         issue_i,
     input logic [PLM_ROUTER_FIFO_W-1:0] dropped_i,
-    input logic [PLM_CNT_INC_W-1:0] skipped_inc_i
+    input logic [    PLM_CNT_INC_W-1:0] skipped_inc_i
 );
 
   import plm_tb_pkg::*;
@@ -22,11 +22,13 @@ module plm_tb_pass_trace
   // skip count on its own, because a pass can report skips after that boundary
   always @(posedge clk_i) begin
     if (!rst_ni) begin
-      if (pass_edge >= 0) trace_put(TRACE_P, $sformatf("P %0d %0d %0d", edge_i, pass_edge, pass_issued));
+      if (pass_edge >= 0)
+        trace_put(TRACE_P, $sformatf("P %0d %0d %0d", edge_i, pass_edge, pass_issued));
       pass_edge = -1;
     end else begin
       if (boundary_i) begin
-        if (pass_edge >= 0) trace_put(TRACE_P, $sformatf("P %0d %0d %0d", edge_i, pass_edge, pass_issued));
+        if (pass_edge >= 0)
+          trace_put(TRACE_P, $sformatf("P %0d %0d %0d", edge_i, pass_edge, pass_issued));
         pass_edge   = longint'(edge_i);
         pass_issued = 0;
       end

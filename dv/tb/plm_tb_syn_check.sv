@@ -5,22 +5,22 @@ module plm_tb_syn_check
   import plm_rx_core_pkg::*;
   import plm_rx_decode_pkg::*;
 (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input logic                                 boundary_i,
-    input logic           [  PLM_RX_PAIR_W-1:0] forming_pair_i,
-    input plm_rx_pair_t   [ PLM_PAIR_SLOTS-1:0] pairs_i,
-    input logic           [PLM_BLOCK_SLOTS-1:0] settled_i,
-    input plm_syn_upd_t                         arrive_upd_i   [PLM_RX_ROW_LANES],
-    input plm_writeback_t                       writeback_i,
-    input plm_bank_op_t                         upd_i          [ PLM_STORE_BANKS][PLM_ROUTE_K],
-    input logic                                 issue_i,
-    input logic [PLM_ROUTER_FIFO_W-1:0]         retire_i,
-    input logic                                 hold_i,
-    input logic                                 extra_i,
-    input logic           [  PLM_CNT_INC_W-1:0] skipped_inc_i,
-    input logic                                 late_pass_i,
-    input logic                                 summary_valid_i
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input logic                                   boundary_i,
+    input logic           [    PLM_RX_PAIR_W-1:0] forming_pair_i,
+    input plm_rx_pair_t   [   PLM_PAIR_SLOTS-1:0] pairs_i,
+    input logic           [  PLM_BLOCK_SLOTS-1:0] settled_i,
+    input plm_syn_upd_t                           arrive_upd_i   [PLM_RX_ROW_LANES],
+    input plm_writeback_t                         writeback_i,
+    input plm_bank_op_t                           upd_i          [ PLM_STORE_BANKS][PLM_ROUTE_K],
+    input logic                                   issue_i,
+    input logic           [PLM_ROUTER_FIFO_W-1:0] retire_i,
+    input logic                                   hold_i,
+    input logic                                   extra_i,
+    input logic           [    PLM_CNT_INC_W-1:0] skipped_inc_i,
+    input logic                                   late_pass_i,
+    input logic                                   summary_valid_i
 );
 
   // Window memory layout: half-row w of block slot s sits in bank (w + 16 (s mod 2)) mod 32 at

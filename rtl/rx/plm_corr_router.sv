@@ -655,9 +655,9 @@ module plm_corr_router
           flip_valid_q[bank][slot] <= emit && flip_d[bank][slot].valid;
         end
       end
-      retire_q <= PLM_ROUTER_FIFO_W'(emit && b_last) + dropped;
+      retire_q  <= PLM_ROUTER_FIFO_W'(emit && b_last) + dropped;
       dropped_q <= dropped;
-      extra_q  <= emit && step_q != '0;
+      extra_q   <= emit && step_q != '0;
     end
   end
 
@@ -731,8 +731,8 @@ module plm_corr_router
   assign writeback_o.value = writeback_q.value;
 
   assign retire_o = retire_q;
-  assign extra_o  = extra_q;
-  assign hold_o   = hold_q && b_valid_q;
+  assign extra_o = extra_q;
+  assign hold_o = hold_q && b_valid_q;
 
   // Hold on any low room flag, sampled into one register
   // A write presented in cycle y was loaded while hold_q was low in cycle y-1, so every flag
@@ -816,9 +816,9 @@ module plm_corr_router
 
   // Weigh an emit at the most entries its step sends to one bank
   assign store_emitted = last_step_q != '0 ? store_most_t'(StoreK) : b_store_most_q;
-  assign flip_emitted = last_step_q != '0 ? flip_most_t'(FlipK) : b_flip_most_q;
+  assign flip_emitted  = last_step_q != '0 ? flip_most_t'(FlipK) : b_flip_most_q;
   assign store_pending = b_valid_q ? store_emitted : '0;
-  assign flip_pending = b_valid_q ? flip_emitted : '0;
+  assign flip_pending  = b_valid_q ? flip_emitted : '0;
 
   // Test every step count against the next cycle
   always_comb begin
@@ -836,14 +836,14 @@ module plm_corr_router
       if (flip_level[level]) flip_held = plm_flip_level_mark(level);
     end
     store_held = store_held + 32'(store_emitted_q) + 32'(store_pending);
-    flip_held = flip_held + 32'(flip_emitted_q) + 32'(flip_pending);
+    flip_held  = flip_held + 32'(flip_emitted_q) + 32'(flip_pending);
     if (store_held > PLM_UPD_FIFO_DEPTH) store_held = PLM_UPD_FIFO_DEPTH;
     if (flip_held > PLM_FLIP_FIFO_DEPTH) flip_held = PLM_FLIP_FIFO_DEPTH;
     for (int unsigned step = 0; step < Steps; step++) begin
       store_before = store_held + StoreK * step;
-      flip_before = flip_held + FlipK * step;
-      store_after = store_before + StoreK;
-      flip_after = flip_before + FlipK;
+      flip_before  = flip_held + FlipK * step;
+      store_after  = store_before + StoreK;
+      flip_after   = flip_before + FlipK;
       if (store_after > PLM_UPD_FIFO_DEPTH) store_after = PLM_UPD_FIFO_DEPTH;
       if (flip_after > PLM_FLIP_FIFO_DEPTH) flip_after = PLM_FLIP_FIFO_DEPTH;
       scatter_end = 32'(cycle_d) + step + hold_bound(store_before, StoreMark, PLM_STORE_SERVICE) +

@@ -8,28 +8,28 @@ module plm_rx_decode
 #(
     parameter int unsigned ROUTER_LATENCY = 4
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 boundary_i,
-    input  plm_pair_slot_t                       forming_pair_i,
-    input  logic            [PLM_PAIR_SLOTS-1:0] pair_marked_i,
-    input  plm_code_e                            pair_code_i        [  PLM_PAIR_SLOTS],
-    input  plm_block_slot_t                      pair_older_block_i [  PLM_PAIR_SLOTS],
-    input  plm_block_slot_t                      pair_newer_block_i [  PLM_PAIR_SLOTS],
-    input  logic            [  PLM_PASSES_W-1:0] passes_i,
-    input  plm_syn_upd_t                         arrive_upd_i       [PLM_RX_ROW_LANES],
-    output plm_flip_entry_t                      flip_o             [  PLM_FLIP_BANKS][PLM_ROUTE_K],
-    input  logic            [PLM_FLIP_BANKS-1:0] flip_room_i,
-    input  logic            [PLM_FLIP_BANKS-1:0][PLM_LEVELS-1:0] flip_level_i,
-    output logic                                 summary_valid_o,
-    output logic                                 departing_nonzero_o,
-    output logic            [PLM_SLOT_CNT_W-1:0] departing_failed_o,
-    output logic                                 draining_nonzero_o,
-    output logic            [ PLM_CNT_INC_W-1:0] skipped_inc_o,
-    output logic                                 late_pass_o,
-    output logic                                 pass_busy_o,
-    output logic                                 router_hold_o,
-    output logic                                 router_extra_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic boundary_i,
+    input plm_pair_slot_t forming_pair_i,
+    input logic [PLM_PAIR_SLOTS-1:0] pair_marked_i,
+    input plm_code_e pair_code_i[PLM_PAIR_SLOTS],
+    input plm_block_slot_t pair_older_block_i[PLM_PAIR_SLOTS],
+    input plm_block_slot_t pair_newer_block_i[PLM_PAIR_SLOTS],
+    input logic [PLM_PASSES_W-1:0] passes_i,
+    input plm_syn_upd_t arrive_upd_i[PLM_RX_ROW_LANES],
+    output plm_flip_entry_t flip_o[PLM_FLIP_BANKS][PLM_ROUTE_K],
+    input logic [PLM_FLIP_BANKS-1:0] flip_room_i,
+    input logic [PLM_FLIP_BANKS-1:0][PLM_LEVELS-1:0] flip_level_i,
+    output logic summary_valid_o,
+    output logic departing_nonzero_o,
+    output logic [PLM_SLOT_CNT_W-1:0] departing_failed_o,
+    output logic draining_nonzero_o,
+    output logic [PLM_CNT_INC_W-1:0] skipped_inc_o,
+    output logic late_pass_o,
+    output logic pass_busy_o,
+    output logic router_hold_o,
+    output logic router_extra_o
 );
 
   // Cycles from an issue to the retire of its group in an empty router
@@ -259,8 +259,8 @@ module plm_rx_decode
   localparam logic [PLM_PAIR_SLOT_W:0] DepartingStep = 2;
 
   `PLM_ASSERT(SummarizedSettledAtBoundary, clk_i, rst_ni,
-              boundary_i |-> u_store.slot_idle[pair_slot_add(forming_pair_i, DrainingStep)] &&
-                  u_store.slot_idle[pair_slot_add(forming_pair_i, DepartingStep)])
+              boundary_i |-> u_store.slot_idle[pair_slot_add(forming_pair_i, DrainingStep
+              )] && u_store.slot_idle[pair_slot_add(forming_pair_i, DepartingStep)])
 `endif
 
 endmodule

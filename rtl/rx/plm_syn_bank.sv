@@ -338,7 +338,7 @@ module plm_syn_bank
     end
   end
 
-  assign upd_room_o = room_q;
+  assign upd_room_o  = room_q;
   assign upd_level_o = level_q;
 
   // Mark the spare write ports, which the router leaves idle

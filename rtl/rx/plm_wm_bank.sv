@@ -23,7 +23,7 @@ module plm_wm_bank
     output plm_wm_half_t                          read_data_o,
     input  plm_flip_entry_t                       flip_i        [PORTS],
     output logic                                  room_o,
-    output logic                 [PLM_LEVELS-1:0] level_o,
+    output logic            [     PLM_LEVELS-1:0] level_o,
     output logic            [PLM_BLOCK_SLOTS-1:0] pending_o,
     output logic            [ PLM_WM_COUNT_W-1:0] corr_ones_o,
     output logic            [ PLM_WM_COUNT_W-1:0] corr_zeros_o

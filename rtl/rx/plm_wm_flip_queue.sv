@@ -14,15 +14,15 @@ module plm_wm_flip_queue
     parameter type entry_t = plm_wm_entry_t,
     localparam int unsigned FoldW = $clog2(FOLD + 1)
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic   [PORTS-1:0] push_valid_i,
-    input  entry_t             push_entry_i[PORTS],
-    output logic               room_o,
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic   [     PORTS-1:0] push_valid_i,
+    input  entry_t                  push_entry_i[PORTS],
+    output logic                    room_o,
     output logic   [PLM_LEVELS-1:0] level_o,
-    output logic   [ FOLD-1:0] head_valid_o,
-    output entry_t             head_o      [ FOLD],
-    input  logic   [FoldW-1:0] pop_i
+    output logic   [      FOLD-1:0] head_valid_o,
+    output entry_t                  head_o      [ FOLD],
+    input  logic   [     FoldW-1:0] pop_i
 );
 
   // Entry n sits in way n mod Ways, row n / Ways, so that the Ways entries at
@@ -112,7 +112,7 @@ module plm_wm_flip_queue
     end
   end
 
-  assign room_o = room_q;
+  assign room_o  = room_q;
   assign level_o = level_q;
 
   // Read one row of every way, then rotate the ways into head order
