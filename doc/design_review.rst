@@ -429,7 +429,7 @@ short of room holds only the router.
        skipped nearly as many groups, because the room mark leaves 7
        entries for 15 to 30 keys. The store that would absorb them is above
        its cell budget. Skips are counted, and every pass still equals the
-       model run over the groups it issued. Listed as a known issue.
+       model run over the groups it applied. Listed as a known issue.
      - ``rx_decode_dense_*`` and ``rx_decode_deadline_*`` (known failures),
        ``rx_decode_skip_marked``
    * - D7
