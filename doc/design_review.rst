@@ -451,8 +451,8 @@ short of room holds only the router.
        leaves nothing in the store.
      - ``ScatterBeforeBoundary``, ``LoopEmptyAtBoundary``,
        ``SummarizedSettledAtBoundary``, ``CutLeavesRouterEmpty``,
-       ``rx_decode_row_set*``, ``rx_decode_dense_*`` and
-       ``rx_decode_deadline_*``
+       ``rx_decode_row_set*``, ``rx_dense_cols_*``, ``rx_decode_dense_*``
+       and ``rx_decode_deadline_*``
 
 Store bank interleave
 ---------------------
