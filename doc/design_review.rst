@@ -434,9 +434,30 @@ short of room holds only the router.
        skipped nearly as many groups, because the room mark leaves 7
        entries for 15 to 30 keys. The store that would absorb them is above
        its cell budget. Skips are counted, and every pass still equals the
-       model run over the groups it issued. Listed as a known issue.
+       model run over the groups it applied. Listed as a known issue.
      - ``rx_decode_dense_*`` and ``rx_decode_deadline_*`` (known failures),
        ``rx_decode_skip_marked``
+   * - D7
+     - Dense corrections in every group, on a line with or without long gaps.
+       The issue deadline counted one cycle for each group waiting in the
+       router, but a dense group holds the router for 15 to 30 bank cycles.
+       Groups in flight drained hundreds of cycles past the next boundary, so
+       the next pass was late, the summaries came after the deframer had fixed
+       the flag, and delivery read slots whose flips were still queued.
+     - serious
+     - The router admits a group at its first scatter step only if a bound
+       from registered bank fill levels says that it finishes scattering
+       before a boundary 449 cycles after the last one. Groups that change
+       the summarized pairs must also have their updates applied, and groups
+       of the departing pair their flips. The first group that fails is
+       dropped with the rest of the pass in one cycle, later arrivals are
+       refused, and all are counted as skipped. The write-back travels with
+       the group and is sent at its first scatter step, so a dropped group
+       leaves nothing in the store.
+     - ``ScatterBeforeBoundary``, ``LoopEmptyAtBoundary``,
+       ``SummarizedSettledAtBoundary``, ``CutLeavesRouterEmpty``,
+       ``rx_decode_row_set*``, ``rx_dense_cols_*``, ``rx_decode_dense_*``
+       and ``rx_decode_deadline_*``
 
 Store bank interleave
 ---------------------

@@ -479,7 +479,7 @@ same pass is reflected in its syndromes. Decoding with these rules is a
 function of the received blocks and ``RX_PASSES`` alone, and the model in
 ``dv/model`` computes it. The RTL output must equal the model's bit for bit
 while no group is skipped (``RX_CNT_SKIPPED`` stays zero). A pass that skips
-groups issues the first groups of its pairs in issue order, as many as its
+groups applies the first groups of its pairs in issue order, as many as its
 unmarked pairs hold less those counted as skipped, and from then on the RTL
 output must equal the model run over exactly those groups.
 
@@ -507,13 +507,47 @@ show no update, write-back or arrival of either summarized pair queued or in a
 bank pipeline. Only those three pairs change the two summarized pairs, so
 groups of a late pass that decode newer pairs do not delay the summaries. A
 pass whose first read waits for groups of the previous pass is a late pass and
-is counted in ``RX_CNT_LATE_PASSES``. Issue stops when the cycles left before
-a boundary that comes 449 cycles after this one no longer cover the drain of
-the groups already in flight. Groups not issued by then are skipped and
-counted in ``RX_CNT_SKIPPED``. The issue, pair interlock and capture rules were
-checked in a reduced model (``make model``) before the RTL was written. That
-model leaves out the issue deadline and ``RX_PASSES``, and ``model/README.rst``
-lists what else it leaves out.
+is counted in ``RX_CNT_LATE_PASSES``.
+
+Every pass ends before the next boundary, which you can take to come no
+earlier than 449 cycles after the last one (one early, as after a slip). Cycles
+are counted from the boundary as cycle 0. The scheduler stops issue when the
+cycle plus the groups waiting in the router exceeds 425. The router then
+admits each group, at its first scatter step, only if a bound says that the
+group finishes scattering by cycle 447, so that it retires before a boundary at
+cycle 449. A group of the three oldest pairs of the pass must also have its
+crossing updates applied in the store by cycle 447, because those pairs change
+the two pairs summarized at the boundary. A group of the departing pair must
+have its flips applied in the window memory by then as well, because the older
+block of that pair is delivered from the boundary on. Crossing updates of newer
+pairs may still wait in a store bank at the boundary, because they are taken
+into the reads of the next pass.
+
+The bound rests on two service intervals. A store bank applies a queued
+update at least once every 2 cycles, and a window bank a queued flip at least
+once every 3 cycles. The router holds only while some bank FIFO is above its
+room mark (7 entries in a store bank, 16 in a window bank). Entries reach a
+bank in order, so only those beyond the mark can keep it above the mark, each
+for at most one service interval. The router takes the fill of the fullest
+bank of each kind from the levels that every bank reports (store 0, 2, 4, 7,
+10 and 13 entries, window 0, 3, 8, 16, 22 and 27 entries). It adds the entries
+of the two emits made since those levels were sampled and those of the group's
+own steps, and allows the resulting hold time. The simulation assertions
+``ScatterBeforeBoundary`` (every admitted group against cycle 447) and
+``SummarizedSettledAtBoundary`` catch a service interval that does not hold
+in the RTL.
+
+The first group that fails the bound is dropped together with every later
+group of the pass. The router empties its input FIFO and its stages in one
+cycle, refuses the groups of the pass still coming from the decoders, returns
+their credits at once, and issue stops. The groups not issued and the groups
+dropped are skipped and counted in ``RX_CNT_SKIPPED``, so the applied groups
+are always a prefix of the issue order.
+
+The issue, pair interlock and capture rules were checked in a reduced model
+(``make model``) before the RTL was written. That model leaves out the issue
+deadline, the router's admission bound and ``RX_PASSES``, and
+``model/README.rst`` lists what else it leaves out.
 
 The bank FIFOs and the router's write ports were sized by simulation at the
 target rates (T3 at 2.0e-3 and T4 at 3.0e-3, five passes) so that extra router
@@ -553,9 +587,9 @@ Dense corrections far above the target rates exceed these sizes. A group
 whose eight codewords each correct t bits that all cross into one store bank
 sends 15 updates to that bank (30 when half of the bits lie in the column
 part), which takes 5 (10) router cycles at 3 writes a cycle, and the bank
-applies one update a cycle. Several such groups in one pair hold the router
-until the issue deadline skips groups, which are counted in
-``RX_CNT_SKIPPED``.
+applies at most one update a cycle. Several such groups in one pass hold the
+router until the admission bound drops the rest of the pass, and the dropped
+groups are counted in ``RX_CNT_SKIPPED``.
 
 Store and window memory banks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -590,7 +624,7 @@ line lane with at most one correction a codeword sends at most one update a
 group to any bank. Only error patterns aimed at the codewords of one bank, such
 as several codewords of a group that correct bits in the columns or rows of
 that bank's 15 codewords, load a bank above one update a group. Several such
-groups in a pair hold the router until groups are skipped, as described above.
+groups in a pass hold the router until groups are skipped, as described above.
 
 The window memory keeps half-row ``w = 2 r + h`` of block slot ``s`` (``h`` set
 for columns 240 to 479) in bank ``(w + 16 (s mod 2)) mod 32``. The table gives
@@ -782,7 +816,8 @@ allow gets ``PSLVERR`` and changes nothing.
      - ``RX_CNT_SKIPPED``
      - RO
      - 0x0
-     - Snapshot of decoder groups skipped at the pass deadline
+     - Snapshot of decoder groups skipped, not issued before the pass deadline
+       or dropped by the router
    * - 0x048
      - ``RX_CNT_LATE_PASSES``
      - RO

@@ -10,16 +10,22 @@ module plm_corr_router
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic boundary_i,
+    input plm_pair_slot_t forming_pair_i,
     input logic dec_valid_i,
     input plm_dec_group_t dec_group_i,
-    output logic credit_return_o,
-    output logic retire_o,
+    output logic [PLM_ROUTER_FIFO_W-1:0] credit_return_o,
+    output logic [PLM_ROUTER_FIFO_W-1:0] retire_o,
     output logic [PLM_ROUTER_FIFO_W-1:0] backlog_o,
     output plm_writeback_t writeback_o,
     output plm_bank_op_t upd_o[PLM_STORE_BANKS][PLM_ROUTE_K],
     input logic [PLM_STORE_BANKS-1:0] upd_room_i,
+    input logic [PLM_STORE_BANKS-1:0][PLM_LEVELS-1:0] upd_level_i,
     output plm_flip_entry_t flip_o[PLM_FLIP_BANKS][PLM_ROUTE_K],
     input logic [PLM_FLIP_BANKS-1:0] flip_room_i,
+    input logic [PLM_FLIP_BANKS-1:0][PLM_LEVELS-1:0] flip_level_i,
+    output logic cut_o,
+    output logic [PLM_ROUTER_FIFO_W-1:0] drop_o,
     output logic hold_o,
     output logic extra_o
 );
@@ -52,6 +58,8 @@ module plm_corr_router
   typedef logic [StepW-1:0] step_t;
   typedef logic [SlotW-1:0] slot_t;
   typedef logic [TargetW-1:0] target_t;
+  typedef logic [$clog2(StoreK + 1)-1:0] store_most_t;
+  typedef logic [$clog2(FlipK + 1)-1:0] flip_most_t;
 
   // Cycle and write port of the entry of each rank within its bank
   typedef struct packed {
@@ -79,9 +87,17 @@ module plm_corr_router
     plm_block_slot_t newer_block;
   } info_t;
 
+  // Write-back of a group, presented when the group starts to scatter
+  typedef struct packed {
+    logic [PLM_NDEC-1:0]     lanes;
+    logic [PLM_NDEC-1:0]     plain;
+    plm_syn_t [PLM_NDEC-1:0] value;
+  } writeback_t;
+
   // Input FIFO entry, candidate c is position c mod 4 of lane c / 4
   typedef struct packed {
     info_t                                info;
+    writeback_t                           writeback;
     logic [Candidates-1:0]                valid;
     logic [Candidates-1:0][PLM_POS_W-1:0] position;
   } entry_t;
@@ -135,18 +151,16 @@ module plm_corr_router
     return rank_t'(sums[0]);
   endfunction
 
-  // Write back the decoded entries as the group arrives
+  // Form the write-back of the decoded entries as the group arrives
   // A T4 lane and S1 to S5 of a T3 lane are corrected to zero, so w equals the issue value
   // there. Only S7 of a T3 lane needs the powers of its at most three positions.
-  plm_writeback_t writeback_d;
+  writeback_t writeback_d;
   logic [PLM_NDEC-1:0] t3_fourth;
   logic [PLM_NDEC-1:0] lane_repeats;
   logic [PLM_NDEC-1:0] count_differs;
 
   always_comb begin
     writeback_d = '0;
-    writeback_d.slot = dec_group_i.info.slot;
-    writeback_d.group = dec_group_i.info.group;
     for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
       plm_dec_result_t result;
       logic corrected;
@@ -164,7 +178,7 @@ module plm_corr_router
           if (result.pos_valid[index]) fixed.s7 = fixed.s7 ^ position_seventh(result.pos[index]);
         end
       end
-      writeback_d.lane_valid[lane] = dec_valid_i && corrected;
+      writeback_d.lanes[lane] = corrected;
       writeback_d.plain[lane] = !dec_group_i.merged[lane];
       writeback_d.value[lane] = dec_group_i.merged[lane] ? fixed : issue ^ fixed;
 
@@ -182,38 +196,7 @@ module plm_corr_router
         end
       end
     end
-    writeback_d.valid = writeback_d.lane_valid != '0;
   end
-
-  logic writeback_valid_q;
-  plm_pair_slot_t writeback_slot_q;
-  plm_group_t writeback_group_q;
-  logic [PLM_NDEC-1:0] writeback_lanes_q;
-  logic [PLM_NDEC-1:0] writeback_plain_q;
-  plm_syn_t [PLM_NDEC-1:0] writeback_value_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      writeback_valid_q <= 1'b0;
-    end else begin
-      writeback_valid_q <= writeback_d.valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    writeback_slot_q  <= writeback_d.slot;
-    writeback_group_q <= writeback_d.group;
-    writeback_lanes_q <= writeback_d.lane_valid;
-    writeback_plain_q <= writeback_d.plain;
-    writeback_value_q <= writeback_d.value;
-  end
-
-  assign writeback_o.valid = writeback_valid_q;
-  assign writeback_o.slot = writeback_slot_q;
-  assign writeback_o.group = writeback_group_q;
-  assign writeback_o.lane_valid = writeback_lanes_q;
-  assign writeback_o.plain = writeback_plain_q;
-  assign writeback_o.value = writeback_value_q;
 
   // Keep only the positions of corrected lanes
   entry_t entry_in;
@@ -223,6 +206,7 @@ module plm_corr_router
     entry_in.info.group = dec_group_i.info.group;
     entry_in.info.older_block = dec_group_i.info.older_block;
     entry_in.info.newer_block = dec_group_i.info.newer_block;
+    entry_in.writeback = writeback_d;
     for (int unsigned lane = 0; lane < PLM_NDEC; lane++) begin
       for (int unsigned index = 0; index < PLM_T_MAX; index++) begin
         entry_in.valid[lane*PLM_T_MAX+index] = dec_group_i.result[lane].status ==
@@ -246,12 +230,21 @@ module plm_corr_router
   logic b_free;
   logic a_free;
   logic pop;
+  logic drop;
+  logic cut_q;
+  logic refuse;
+  logic [PLM_ROUTER_FIFO_W-1:0] dropped;
 
   assign b_last = step_q == last_step_q;
-  assign emit = b_valid_q && !hold_q;
-  assign b_free = !b_valid_q || (b_last && !hold_q);
+  assign emit = b_valid_q && !hold_q && !drop;
+  assign b_free = !b_valid_q || drop || (b_last && !hold_q);
   assign a_free = !a_valid_q || b_free;
-  assign pop = fifo_count != '0 && a_free;
+  assign pop = fifo_count != '0 && a_free && !drop;
+
+  // Refuse the groups that arrive once the pass is cut, and those of the cut cycle
+  assign refuse = dec_valid_i && (cut_q || drop);
+  assign dropped = (drop ? PLM_ROUTER_FIFO_W'(1) + PLM_ROUTER_FIFO_W'(a_valid_q) + fifo_count : '0) +
+      PLM_ROUTER_FIFO_W'(refuse);
 
   // Input FIFO in a register file, never refused
   entry_t head;
@@ -262,14 +255,17 @@ module plm_corr_router
   ) u_route_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .push_i     (dec_valid_i),
+      .push_i     (dec_valid_i && !refuse),
       .push_data_i(entry_in),
       .pop_i      (pop),
+      .flush_i    (drop),
       .count_o    (fifo_count),
       .head_o     (head)
   );
 
-  assign credit_return_o = pop;
+  // Return the credits of a flushed FIFO and of refused groups at once
+  assign credit_return_o = PLM_ROUTER_FIFO_W'(pop) + (drop ? fifo_count : '0) +
+      PLM_ROUTER_FIFO_W'(refuse);
 
   // Stage A: derive the candidates and compare positions
   // Updates of one store entry name one position, because the bank count divides 480 and the
@@ -318,6 +314,7 @@ module plm_corr_router
   end
 
   info_t a_info_q;
+  writeback_t a_writeback_q;
   derived_t [Candidates-1:0] a_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -331,6 +328,7 @@ module plm_corr_router
   always_ff @(posedge clk_i) begin
     if (a_free) begin
       a_info_q <= head.info;
+      a_writeback_q <= head.writeback;
       for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
         a_q[candidate] <= derived[candidate];
       end
@@ -426,6 +424,29 @@ module plm_corr_router
     end
   end
 
+  // Find the most entries one step of the group sends to one bank
+  store_most_t store_most;
+  flip_most_t  flip_most;
+
+  always_comb begin
+    store_most = '0;
+    flip_most  = '0;
+    for (int unsigned count = 1; count <= StoreK; count++) begin
+      for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
+        if (a_q[candidate].leader && int'(leader_store_rank[candidate]) >= count - 1) begin
+          store_most = store_most_t'(count);
+        end
+      end
+    end
+    for (int unsigned count = 1; count <= FlipK; count++) begin
+      for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
+        if (flip_leader[candidate] && int'(leader_flip_rank[candidate]) >= count - 1) begin
+          flip_most = flip_most_t'(count);
+        end
+      end
+    end
+  end
+
   // Scale the crossing syndromes of each lane by the group
   plm_syn_t  group_factor;
   lane_syn_t column_delta;
@@ -441,6 +462,9 @@ module plm_corr_router
   end
 
   info_t b_info_q;
+  writeback_t b_writeback_q;
+  store_most_t b_store_most_q;
+  flip_most_t b_flip_most_q;
   ranked_t [Candidates-1:0] b_q;
   lane_syn_t b_column_delta_q;
   lane_syn_t b_row_delta_q;
@@ -451,7 +475,7 @@ module plm_corr_router
       step_q <= '0;
       last_step_q <= '0;
     end else if (b_free) begin
-      b_valid_q <= a_valid_q;
+      b_valid_q <= a_valid_q && !drop;
       step_q <= '0;
       last_step_q <= last_step;
     end else if (emit) begin
@@ -462,6 +486,9 @@ module plm_corr_router
   always_ff @(posedge clk_i) begin
     if (b_free) begin
       b_info_q <= a_info_q;
+      b_writeback_q <= a_writeback_q;
+      b_store_most_q <= store_most;
+      b_flip_most_q <= flip_most;
       for (int unsigned candidate = 0; candidate < Candidates; candidate++) begin
         b_q[candidate] <= ranked[candidate];
       end
@@ -606,14 +633,16 @@ module plm_corr_router
   logic [PLM_FLIP_BANKS-1:0][K-1:0][PLM_HALFROW_W-1:0] flip_halfrow_q;
   logic [PLM_FLIP_BANKS-1:0][K-1:0][PLM_FLIP_BYTE_W-1:0] flip_byte_q;
   logic [PLM_FLIP_BANKS-1:0][K-1:0][PLM_FLIP_MASK_W-1:0] flip_mask_q;
-  logic retire_q;
+  logic [PLM_ROUTER_FIFO_W-1:0] retire_q;
+  logic [PLM_ROUTER_FIFO_W-1:0] dropped_q;
   logic extra_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       upd_valid_q <= '0;
       flip_valid_q <= '0;
-      retire_q <= 1'b0;
+      retire_q <= '0;
+      dropped_q <= '0;
       extra_q <= 1'b0;
     end else begin
       for (int unsigned bank = 0; bank < PLM_STORE_BANKS; bank++) begin
@@ -626,8 +655,9 @@ module plm_corr_router
           flip_valid_q[bank][slot] <= emit && flip_d[bank][slot].valid;
         end
       end
-      retire_q <= emit && b_last;
-      extra_q  <= emit && step_q != '0;
+      retire_q  <= PLM_ROUTER_FIFO_W'(emit && b_last) + dropped;
+      dropped_q <= dropped;
+      extra_q   <= emit && step_q != '0;
     end
   end
 
@@ -667,9 +697,42 @@ module plm_corr_router
     end
   end
 
+  // Present the write-back with the first scatter step
+  // A dropped group never scatters, so it leaves no write-back in the store.
+  logic first_step;
+  logic writeback_valid_q;
+  plm_pair_slot_t writeback_slot_q;
+  plm_group_t writeback_group_q;
+  writeback_t writeback_q;
+
+  assign first_step = emit && step_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writeback_valid_q <= 1'b0;
+    end else begin
+      writeback_valid_q <= first_step && b_writeback_q.lanes != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (first_step) begin
+      writeback_slot_q  <= b_info_q.slot;
+      writeback_group_q <= b_info_q.group;
+      writeback_q       <= b_writeback_q;
+    end
+  end
+
+  assign writeback_o.valid = writeback_valid_q;
+  assign writeback_o.slot = writeback_slot_q;
+  assign writeback_o.group = writeback_group_q;
+  assign writeback_o.lane_valid = writeback_q.lanes;
+  assign writeback_o.plain = writeback_q.plain;
+  assign writeback_o.value = writeback_q.value;
+
   assign retire_o = retire_q;
-  assign extra_o  = extra_q;
-  assign hold_o   = hold_q && b_valid_q;
+  assign extra_o = extra_q;
+  assign hold_o = hold_q && b_valid_q;
 
   // Hold on any low room flag, sampled into one register
   // A write presented in cycle y was loaded while hold_q was low in cycle y-1, so every flag
@@ -684,6 +747,154 @@ module plm_corr_router
     end
   end
 
+  // Admit a group at its first scatter step only if it ends in time
+  // Every admitted group must finish scattering before a boundary 449 cycles after the last
+  // one, so that the next pass starts with the loop empty. A group of the three oldest pairs
+  // must also have its store updates applied, because they change the pairs summarized at the
+  // boundary, and a group of the departing pair its flips, because its older block is delivered
+  // from then on. The first group that fails is dropped together with every group behind it,
+  // and later arrivals of the pass are refused, so the applied groups stay a prefix of the
+  // issue order and a cut costs no time.
+  //
+  // The router holds only while some bank FIFO is above its room mark. Entries reach a bank in
+  // order, so only those after the first mark-many can lift it above the mark, and each such
+  // entry keeps it there for at most one service interval, 2 cycles in a store bank and 3 in a
+  // window bank, and the hold follows two cycles later. The entries counted are the fill at the
+  // end of the cycle two before the decision, taken as the lowest level mark of the fullest
+  // bank, the entries of the two emits since, each weighed at the most its step sends to one
+  // bank, and the group's own steps before its last. The fill never exceeds the FIFO depth.
+  localparam int unsigned CycleW = $clog2(PLM_WORDS + 1);
+  localparam int unsigned ScatterLimit = PLM_WORDS - 3;
+  localparam int unsigned SettleLimit = PLM_WORDS - 1 - PLM_CUT_MARGIN;
+  localparam int unsigned StoreMark = PLM_UPD_FIFO_DEPTH - PLM_STORE_ROOM_MARK;
+  localparam int unsigned FlipMark = PLM_FLIP_FIFO_DEPTH - PLM_ROOM_MARK;
+  localparam logic [CycleW-1:0] CycleMax = '1;
+  localparam logic [PLM_PAIR_SLOT_W:0] DepartingStep = 2;
+
+  function automatic int unsigned hold_bound(int unsigned held, int unsigned mark,
+                                             int unsigned service);
+    return held > mark ? service * (held - mark) : 0;
+  endfunction
+
+  logic [CycleW-1:0] cycle_q;
+  logic [CycleW-1:0] cycle_d;
+  logic [PLM_LEVELS-1:0] store_level;
+  logic [PLM_LEVELS-1:0] flip_level;
+  store_most_t store_emitted_q;
+  flip_most_t flip_emitted_q;
+  store_most_t store_emitted;
+  flip_most_t flip_emitted;
+  store_most_t store_pending;
+  flip_most_t flip_pending;
+  logic [Steps-1:0] scatter_fits_d;
+  logic [Steps-1:0] store_fits_d;
+  logic [Steps-1:0] flip_fits_d;
+  logic [Steps-1:0] scatter_fits_q;
+  logic [Steps-1:0] store_fits_q;
+  logic [Steps-1:0] flip_fits_q;
+  plm_pair_slot_t departing_q;
+  logic summarized;
+  logic fits;
+
+  always_comb begin
+    if (boundary_i) cycle_d = CycleW'(1);
+    else if (cycle_q != CycleMax) cycle_d = cycle_q + 1'b1;
+    else cycle_d = cycle_q;
+  end
+
+  // Take the level of the fullest bank of each kind
+  always_comb begin
+    store_level = '1;
+    flip_level  = '1;
+    for (int unsigned bank = 0; bank < PLM_STORE_BANKS; bank++) begin
+      store_level &= upd_level_i[bank];
+    end
+    for (int unsigned bank = 0; bank < PLM_FLIP_BANKS; bank++) begin
+      flip_level &= flip_level_i[bank];
+    end
+  end
+
+  // Weigh an emit at the most entries its step sends to one bank
+  assign store_emitted = last_step_q != '0 ? store_most_t'(StoreK) : b_store_most_q;
+  assign flip_emitted  = last_step_q != '0 ? flip_most_t'(FlipK) : b_flip_most_q;
+  assign store_pending = b_valid_q ? store_emitted : '0;
+  assign flip_pending  = b_valid_q ? flip_emitted : '0;
+
+  // Test every step count against the next cycle
+  always_comb begin
+    int unsigned store_held;
+    int unsigned flip_held;
+    int unsigned store_before;
+    int unsigned flip_before;
+    int unsigned store_after;
+    int unsigned flip_after;
+    int unsigned scatter_end;
+    store_held = PLM_UPD_FIFO_DEPTH;
+    flip_held  = PLM_FLIP_FIFO_DEPTH;
+    for (int level = PLM_LEVELS - 1; level >= 0; level--) begin
+      if (store_level[level]) store_held = plm_store_level_mark(level);
+      if (flip_level[level]) flip_held = plm_flip_level_mark(level);
+    end
+    store_held = store_held + 32'(store_emitted_q) + 32'(store_pending);
+    flip_held  = flip_held + 32'(flip_emitted_q) + 32'(flip_pending);
+    if (store_held > PLM_UPD_FIFO_DEPTH) store_held = PLM_UPD_FIFO_DEPTH;
+    if (flip_held > PLM_FLIP_FIFO_DEPTH) flip_held = PLM_FLIP_FIFO_DEPTH;
+    for (int unsigned step = 0; step < Steps; step++) begin
+      store_before = store_held + StoreK * step;
+      flip_before  = flip_held + FlipK * step;
+      store_after  = store_before + StoreK;
+      flip_after   = flip_before + FlipK;
+      if (store_after > PLM_UPD_FIFO_DEPTH) store_after = PLM_UPD_FIFO_DEPTH;
+      if (flip_after > PLM_FLIP_FIFO_DEPTH) flip_after = PLM_FLIP_FIFO_DEPTH;
+      scatter_end = 32'(cycle_d) + step + hold_bound(store_before, StoreMark, PLM_STORE_SERVICE) +
+          hold_bound(flip_before, FlipMark, PLM_FLIP_SERVICE);
+      scatter_fits_d[step] = cycle_d != CycleMax && scatter_end <= ScatterLimit;
+      store_fits_d[step] = cycle_d != CycleMax &&
+          scatter_end + PLM_STORE_SERVICE * store_after + PLM_SETTLE_CYCLES <= SettleLimit;
+      flip_fits_d[step] = cycle_d != CycleMax &&
+          scatter_end + PLM_FLIP_SERVICE * flip_after + PLM_SETTLE_CYCLES <= SettleLimit;
+    end
+  end
+
+  // Select the bounds of the group's pair
+  always_comb begin
+    logic [PLM_PAIR_SLOT_W:0] step;
+    summarized = 1'b0;
+    for (int unsigned ahead = 0; ahead < 3; ahead++) begin
+      step = (PLM_PAIR_SLOT_W + 1)'(ahead);
+      if (b_info_q.slot == pair_slot_add(departing_q, step)) summarized = 1'b1;
+    end
+  end
+
+  assign fits = scatter_fits_q[last_step_q] && (!summarized || store_fits_q[last_step_q]) &&
+      (b_info_q.slot != departing_q || flip_fits_q[last_step_q]);
+  assign drop = b_valid_q && step_q == '0 && !fits;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= CycleMax;
+      store_emitted_q <= '0;
+      flip_emitted_q <= '0;
+      scatter_fits_q <= '0;
+      store_fits_q <= '0;
+      flip_fits_q <= '0;
+      departing_q <= '0;
+      cut_q <= 1'b0;
+    end else begin
+      cycle_q <= cycle_d;
+      store_emitted_q <= emit ? store_emitted : '0;
+      flip_emitted_q <= emit ? flip_emitted : '0;
+      scatter_fits_q <= scatter_fits_d;
+      store_fits_q <= store_fits_d;
+      flip_fits_q <= flip_fits_d;
+      if (boundary_i) departing_q <= pair_slot_add(forming_pair_i, DepartingStep);
+      cut_q <= !boundary_i && (cut_q || drop);
+    end
+  end
+
+  assign cut_o  = cut_q;
+  assign drop_o = dropped_q;
+
   // Count the groups not yet retired
   logic [PLM_ROUTER_FIFO_W-1:0] backlog_q;
 
@@ -691,7 +902,8 @@ module plm_corr_router
     if (!rst_ni) begin
       backlog_q <= '0;
     end else begin
-      backlog_q <= backlog_q + PLM_ROUTER_FIFO_W'(dec_valid_i) - PLM_ROUTER_FIFO_W'(emit && b_last);
+      backlog_q <= backlog_q + PLM_ROUTER_FIFO_W'(dec_valid_i) - PLM_ROUTER_FIFO_W'(emit && b_last) -
+          dropped;
     end
   end
 
@@ -744,6 +956,10 @@ module plm_corr_router
   `PLM_ASSERT(PositionsFromFirst, clk_i, rst_ni, dec_valid_i |-> count_differs == '0)
   `PLM_ASSERT(LanePositionsDiffer, clk_i, rst_ni, dec_valid_i |-> lane_repeats == '0)
   `PLM_ASSERT(StepInRange, clk_i, rst_ni, b_valid_q |-> step_q <= last_step_q)
+  `PLM_ASSERT(DropBeforeScatter, clk_i, rst_ni, drop |-> step_q == '0 && !emit)
+  `PLM_ASSERT(CutLeavesRouterEmpty, clk_i, rst_ni,
+              cut_q |-> fifo_count == '0 && !a_valid_q && !b_valid_q)
+  `PLM_ASSERT(ScatterBeforeBoundary, clk_i, rst_ni, emit |-> 32'(cycle_q) <= ScatterLimit)
   `PLM_ASSERT(
       BacklogCountsStages, clk_i, rst_ni,
       backlog_q == fifo_count + PLM_ROUTER_FIFO_W'(a_valid_q) + PLM_ROUTER_FIFO_W'(b_valid_q))
@@ -754,6 +970,6 @@ module plm_corr_router
   `PLM_ASSERT_INIT(MarkCoversPipeline, PLM_ROOM_MARK >= 3 * FlipK)
   `PLM_ASSERT_INIT(StoreMarkCoversPipeline,
                    PLM_STORE_INFLIGHT >= 3 && PLM_STORE_ROOM_MARK >= PLM_STORE_INFLIGHT * StoreK)
-  `PLM_ASSERT_INIT(BacklogFits, Depth + 2 < (1 << PLM_ROUTER_FIFO_W))
+  `PLM_ASSERT_INIT(BacklogFits, Depth + 3 < (1 << PLM_ROUTER_FIFO_W))
 
 endmodule

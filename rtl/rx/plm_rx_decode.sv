@@ -8,27 +8,28 @@ module plm_rx_decode
 #(
     parameter int unsigned ROUTER_LATENCY = 4
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 boundary_i,
-    input  plm_pair_slot_t                       forming_pair_i,
-    input  logic            [PLM_PAIR_SLOTS-1:0] pair_marked_i,
-    input  plm_code_e                            pair_code_i        [  PLM_PAIR_SLOTS],
-    input  plm_block_slot_t                      pair_older_block_i [  PLM_PAIR_SLOTS],
-    input  plm_block_slot_t                      pair_newer_block_i [  PLM_PAIR_SLOTS],
-    input  logic            [  PLM_PASSES_W-1:0] passes_i,
-    input  plm_syn_upd_t                         arrive_upd_i       [PLM_RX_ROW_LANES],
-    output plm_flip_entry_t                      flip_o             [  PLM_FLIP_BANKS][PLM_ROUTE_K],
-    input  logic            [PLM_FLIP_BANKS-1:0] flip_room_i,
-    output logic                                 summary_valid_o,
-    output logic                                 departing_nonzero_o,
-    output logic            [PLM_SLOT_CNT_W-1:0] departing_failed_o,
-    output logic                                 draining_nonzero_o,
-    output logic            [ PLM_CNT_INC_W-1:0] skipped_inc_o,
-    output logic                                 late_pass_o,
-    output logic                                 pass_busy_o,
-    output logic                                 router_hold_o,
-    output logic                                 router_extra_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic boundary_i,
+    input plm_pair_slot_t forming_pair_i,
+    input logic [PLM_PAIR_SLOTS-1:0] pair_marked_i,
+    input plm_code_e pair_code_i[PLM_PAIR_SLOTS],
+    input plm_block_slot_t pair_older_block_i[PLM_PAIR_SLOTS],
+    input plm_block_slot_t pair_newer_block_i[PLM_PAIR_SLOTS],
+    input logic [PLM_PASSES_W-1:0] passes_i,
+    input plm_syn_upd_t arrive_upd_i[PLM_RX_ROW_LANES],
+    output plm_flip_entry_t flip_o[PLM_FLIP_BANKS][PLM_ROUTE_K],
+    input logic [PLM_FLIP_BANKS-1:0] flip_room_i,
+    input logic [PLM_FLIP_BANKS-1:0][PLM_LEVELS-1:0] flip_level_i,
+    output logic summary_valid_o,
+    output logic departing_nonzero_o,
+    output logic [PLM_SLOT_CNT_W-1:0] departing_failed_o,
+    output logic draining_nonzero_o,
+    output logic [PLM_CNT_INC_W-1:0] skipped_inc_o,
+    output logic late_pass_o,
+    output logic pass_busy_o,
+    output logic router_hold_o,
+    output logic router_extra_o
 );
 
   // Cycles from an issue to the retire of its group in an empty router
@@ -46,10 +47,12 @@ module plm_rx_decode
   plm_group_t issue_group;
   logic loop_empty;
   logic summary_clear;
-  logic credit_return;
-  logic retire;
+  logic [PLM_ROUTER_FIFO_W-1:0] credit_return;
+  logic [PLM_ROUTER_FIFO_W-1:0] retire;
   logic [PLM_ROUTER_FIFO_W-1:0] router_backlog;
   logic summary_taken;
+  logic router_cut;
+  logic [PLM_ROUTER_FIFO_W-1:0] router_drop;
 
   plm_sched #(
       .ISSUE_TO_RETIRE(IssueToRetire)
@@ -63,6 +66,8 @@ module plm_rx_decode
       .credit_return_i (credit_return),
       .retire_i        (retire),
       .router_backlog_i(router_backlog),
+      .router_cut_i    (router_cut),
+      .dropped_i       (router_drop),
       .summary_taken_i (summary_taken),
       .issue_o         (issue),
       .issue_slot_o    (issue_slot),
@@ -83,6 +88,7 @@ module plm_rx_decode
   plm_writeback_t writeback;
   plm_bank_op_t upd[PLM_STORE_BANKS][PLM_ROUTE_K];
   logic [PLM_STORE_BANKS-1:0] upd_room;
+  logic [PLM_STORE_BANKS-1:0][PLM_LEVELS-1:0] upd_level;
   logic store_idle;
 
   plm_syn_store u_store (
@@ -102,6 +108,7 @@ module plm_rx_decode
       .writeback_i        (writeback),
       .upd_i              (upd),
       .upd_room_o         (upd_room),
+      .upd_level_o        (upd_level),
       .summary_clear_i    (summary_clear),
       .summary_taken_o    (summary_taken),
       .summary_valid_o    (summary_valid_o),
@@ -188,6 +195,8 @@ module plm_rx_decode
   plm_corr_router u_router (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .boundary_i     (boundary_i),
+      .forming_pair_i (forming_pair_i),
       .dec_valid_i    (dec_valid[0]),
       .dec_group_i    (dec_group),
       .credit_return_o(credit_return),
@@ -196,8 +205,12 @@ module plm_rx_decode
       .writeback_o    (writeback),
       .upd_o          (upd),
       .upd_room_i     (upd_room),
+      .upd_level_i    (upd_level),
       .flip_o         (flip_o),
       .flip_room_i    (flip_room_i),
+      .flip_level_i   (flip_level_i),
+      .cut_o          (router_cut),
+      .drop_o         (router_drop),
       .hold_o         (router_hold_o),
       .extra_o        (router_extra_o)
   );
@@ -222,15 +235,15 @@ module plm_rx_decode
   logic unused_idle;
   assign unused_idle = store_idle;
 
-  `PLM_ASSERT(CreditsNeverNegative, clk_i, rst_ni, credit_return |-> credits_used_q != '0)
+  `PLM_ASSERT(CreditsNeverNegative, clk_i, rst_ni, 32'(credit_return) <= 32'(credits_used_q))
   `PLM_ASSERT(CreditsWithinDepth, clk_i, rst_ni, 32'(credits_used_q) <= PLM_ROUTER_FIFO_DEPTH)
   `PLM_ASSERT(IssueHoldsCredit, clk_i, rst_ni,
-              issue |-> 32'(credits_used_q) < PLM_ROUTER_FIFO_DEPTH || credit_return)
+              issue |-> 32'(credits_used_q) < PLM_ROUTER_FIFO_DEPTH || credit_return != '0)
   `PLM_ASSERT(RouterFifoNeverOverflows, clk_i, rst_ni,
               32'(fifo_fill_q) + 32'(dec_valid[0]) <= PLM_ROUTER_FIFO_DEPTH + 32'(credit_return))
   `PLM_ASSERT(RouterFifoNeverUnderflows, clk_i, rst_ni,
-              credit_return |-> fifo_fill_q != '0 || dec_valid[0])
-  `PLM_ASSERT(RetireOfIssuedGroup, clk_i, rst_ni, retire |-> inflight_q != '0)
+              32'(credit_return) <= 32'(fifo_fill_q) + 32'(dec_valid[0]))
+  `PLM_ASSERT(RetireOfIssuedGroup, clk_i, rst_ni, 32'(retire) <= 32'(inflight_q))
   `PLM_ASSERT(PairAfterPreviousRetired, clk_i, rst_ni,
               issue && issue_group == '0 |-> inflight_q == '0)
   `PLM_ASSERT(LoopEmptyMeansNoneInFlight, clk_i, rst_ni, loop_empty |-> inflight_q == '0)
@@ -241,5 +254,17 @@ module plm_rx_decode
   `PLM_ASSERT(NoReadWithoutIssue, clk_i, rst_ni, !issue |-> ##PLM_STORE_READ_LATENCY !read_valid)
   `PLM_ASSERT(SummaryAfterBoundary, clk_i, rst_ni, `PLM_RESET_HELD(reset_age_q, 1) && $past
                                                    (boundary_i) |-> !summary_taken)
+
+  // End every pass by the next boundary, with the summarized pairs settled in the store
+  `PLM_ASSERT(LoopEmptyAtBoundary, clk_i, rst_ni, boundary_i |-> inflight_q == '0)
+
+`ifndef SYNTHESIS
+  localparam logic [PLM_PAIR_SLOT_W:0] DrainingStep = 1;
+  localparam logic [PLM_PAIR_SLOT_W:0] DepartingStep = 2;
+
+  `PLM_ASSERT(SummarizedSettledAtBoundary, clk_i, rst_ni,
+              boundary_i |-> u_store.slot_idle[pair_slot_add(forming_pair_i, DrainingStep
+              )] && u_store.slot_idle[pair_slot_add(forming_pair_i, DepartingStep)])
+`endif
 
 endmodule

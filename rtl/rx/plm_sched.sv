@@ -18,9 +18,11 @@ module plm_sched
     input  plm_pair_slot_t                         forming_pair_i,
     input  logic           [     PLM_PASSES_W-1:0] passes_i,
     input  logic           [   PLM_PAIR_SLOTS-1:0] pair_marked_i,
-    input  logic                                   credit_return_i,
-    input  logic                                   retire_i,
+    input  logic           [PLM_ROUTER_FIFO_W-1:0] credit_return_i,
+    input  logic           [PLM_ROUTER_FIFO_W-1:0] retire_i,
     input  logic           [PLM_ROUTER_FIFO_W-1:0] router_backlog_i,
+    input  logic                                   router_cut_i,
+    input  logic           [PLM_ROUTER_FIFO_W-1:0] dropped_i,
     input  logic                                   summary_taken_i,
     output logic                                   issue_o,
     output plm_pair_slot_t                         issue_slot_o,
@@ -102,7 +104,12 @@ module plm_sched
   // still high from the previous pass in the boundary cycle, which never issues.
   assign start_ready = loop_empty_q && summary_taken_i;
 
-  assign issue = state_q == SCHED_ISSUE && !boundary_i && !deadline_q && credits_q != '0 &&
+  // Stop as well once the router has cut the pass
+  logic stop;
+
+  assign stop = deadline_q || router_cut_i;
+
+  assign issue = state_q == SCHED_ISSUE && !boundary_i && !stop && credits_q != '0 &&
       !(pair_start && (marked || !start_ready));
 
   // Count the groups that the pass will not issue, the current pair and the unmarked rest
@@ -127,13 +134,13 @@ module plm_sched
     pairs_left_d = pairs_left_q;
     slot_d = slot_q;
     group_d = group_q;
-    skip_pending_d = skip_pending_q - SkipW'(skip_step);
+    skip_pending_d = skip_pending_q - SkipW'(skip_step) + SkipW'(dropped_i);
     late_d = late_q && !issue;
     next_pair = 1'b0;
 
     unique case (state_q)
       SCHED_ISSUE: begin
-        if (deadline_q) begin
+        if (stop) begin
           skip_pending_d = skip_pending_d + remaining;
           state_d = SCHED_FINISH;
           late_d = 1'b0;
@@ -164,7 +171,7 @@ module plm_sched
     // A pass that the boundary cuts short counts its unissued groups as skipped. The new pass
     // is late if groups of the old one are still in flight.
     if (boundary_i) begin
-      skip_pending_d = skip_pending_q - SkipW'(skip_step) + remaining;
+      skip_pending_d = skip_pending_q - SkipW'(skip_step) + SkipW'(dropped_i) + remaining;
       state_d = passes_i != '0 ? SCHED_ISSUE : SCHED_FINISH;
       pairs_left_d = passes_i;
       slot_d = pair_slot_add(forming_pair_i, RingTurn - (PLM_PAIR_SLOT_W + 1)'(passes_i));
@@ -232,7 +239,7 @@ module plm_sched
       pairs_left_q <= pairs_left_d;
       slot_q <= slot_d;
       group_q <= group_d;
-      credits_q <= credits_q - CreditW'(issue) + CreditW'(credit_return_i);
+      credits_q <= credits_q - CreditW'(issue) + credit_return_i;
       inflight_q <= inflight_d;
       loop_empty_q <= inflight_d == '0;
       inflight_slot_q <= inflight_slot_d;
@@ -264,9 +271,10 @@ module plm_sched
   `PLM_PROVE(GroupInRange, clk_i, rst_ni, group_q <= LastGroup)
   `PLM_PROVE(IssueWithCredit, clk_i, rst_ni, !issue || credits_q != '0)
   `PLM_PROVE(CreditsInRange, clk_i, rst_ni, 32'(credits_q) <= CREDITS)
-  `PLM_ASSERT(CreditReturnOwed, clk_i, rst_ni, credit_return_i |-> 32'(credits_q) < CREDITS)
-  `PLM_ASSERT(RetireOwed, clk_i, rst_ni, retire_i |-> inflight_q != '0)
+  `PLM_ASSERT(CreditReturnOwed, clk_i, rst_ni, 32'(credits_q) + 32'(credit_return_i) <= CREDITS)
+  `PLM_ASSERT(RetireOwed, clk_i, rst_ni, 32'(retire_i) <= 32'(inflight_q))
   `PLM_ASSERT(InflightBounded, clk_i, rst_ni, inflight_q != '1)
+  `PLM_ASSERT(DropOfGroupInFlight, clk_i, rst_ni, 32'(dropped_i) <= 32'(inflight_q))
 
   // Read a new pair, and the first pair of a pass, only with no group in flight
   `PLM_PROVE(PairStartsEmpty, clk_i, rst_ni, !(issue && pair_start) || inflight_q == '0)
