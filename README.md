@@ -42,11 +42,11 @@ software is [sw/include/plm_fec_regs.h](sw/include/plm_fec_regs.h).
 | Receive framer: search at 512 offsets, lock, loss, slip, relock | built, tested at unit level and at the top level with a channel that drops, inserts and flips bits (`rx_framer` list, `rx_slip_*`, `rx_loss_relock`, `rx_false_frame`) |
 | Window flush at a slip or loss, delivery of the block in progress at a loss | built, tested at the top level (`ctrl_slip_mid_pass_*`, `ctrl_loss_mid_pass_*`, `rx_loss_relock`) |
 | Syndrome engine, window memory with narrow flip FIFOs per bank | built, tested at unit and top level (`syndrome_engine`, `window_mem`, `rx_core` and `top_rx` lists) |
-| Eight closed-form component decoders, syndrome store with update FIFOs, credit-issued scheduler, pipelined router | built, tested at unit and top level (`bch_dec`, `syn_store`, `corr_router`, `rx_decode`, `rx_core` and `top_rx` lists). The decode loop holds no shared enable |
+| Eight closed-form component decoders, syndrome store with update FIFOs, credit-issued scheduler, pipelined router | built, tested at unit and top level (`bch_dec`, `syn_store`, `corr_router`, `rx_decode`, `rx_core` and `top_rx` lists). The decode loop holds no shared enable. Every pass ends by the next block boundary whatever the error pattern, because the router admits a group only while its work can settle and drops the rest of the pass otherwise (`rx_decode_row_set*`, `rx_dense_cols_*`) |
 | Deframer with bad-block flag, untrusted count and own-code check | built, tested at the top level, also with lines built to trip each rule (`rx_count_untrusted`, `rx_own_code`) |
 | Constant latency in valid line words on a line with any gaps | built, tested at the top level (`rx_gaps_*`) |
 | `TX_INJECT` one-shot bit flip | built, tested end to end through the far-end receiver and its counters (`tx_inject`, `ctrl_inject_*`) |
-| Register file, interrupts, saturating counters with snapshot, soft resets | built, tested at unit and top level (`regfile` and `top_ctrl` lists, saturation at unit level only) |
+| Register file, interrupts, saturating counters with snapshot, soft resets whose first cycle does not wait for the clear to spread | built, tested at unit and top level (`regfile` and `top_ctrl` lists, saturation at unit level only) |
 
 ## Using it
 
@@ -193,7 +193,7 @@ are excluded with their reasons (135 of 135 counted points hit).
 | Store read port busy while the newest pair issues, t=3 / t=4 (mean / busiest macro) | below 75 % | 21.9 % / 22.2 % and 25.4 % / 25.9 % over 420 blocks | `make test-long` (`rx_long_t3`, `rx_long_t4`) |
 | Deepest bank FIFO at the target rates, t=3 / t=4 (store FIFOs of 16, flip FIFOs of 32) | reported | store 7 / 10 entries, flips 10 / 18 entries over 420 blocks | `make test-long` (`rx_long_t3`, `rx_long_t4`) |
 | Overhead reads that the next pass would have changed, t=3 / t=4 | counted | 0 of 421 / 0 of 421 | `make test-long` (`rx_long_overhead_t3`, `rx_long_overhead_t4`) |
-| Skipped decoder groups and late passes | none at the target rates | 0 and 0 over 414 passes in each code at the target rates, and in the write-back, crowded-bank, inverted-row and noisy-lane cases (one line lane at 3.5 % in either code). Dense groups on one store bank skip groups (known issue). Every pass, also after a skip, equals the model run over the groups it issued | `rx_long_t3`, `rx_long_t4`, `rx_decode` list |
+| Skipped decoder groups and late passes | none at the target rates | 0 and 0 over 414 passes in each code at the target rates, and in the write-back, crowded-bank, inverted-row and noisy-lane cases (one line lane at 3.5 % in either code). Dense groups aimed at one store bank skip groups (known issue) but no pass is late. Every pass, also after a skip, equals the model run over the groups it applied | `rx_long_t3`, `rx_long_t4`, `rx_decode` list |
 | Skipped decoder groups and late passes with one line lane stuck, random errors at 1.0e-3, `RX_PASSES` stepped from 5 to 3, 4, 2 and back to 5 | none | 0 and 0 in t=3 (lane stuck at 1) and t=4 (lane stuck at 0) over 40 frames, and with a lane at 50 % over 16 frames in t=4 with `RX_PASSES` at 3. Extra router cycles at most 1 a pass. With the store bank taken from the low five bits of the codeword, the same runs skipped 776, 891 and 274 groups and ran 20, 24 and 7 passes late | `make test` (`rx_stuck_lane_t3`, `rx_stuck_lane_t4`, `rx_noisy_lane`) |
 | Residual errors with one line lane inverted at 5 %, t=3 at 2.0e-3 / t=4 at 3.0e-3, five passes | none | none over 107 and 108 blocks, compared with the sent client words, no block flagged after start-up. The stored-syndrome check compared 560 and 565 pairs at 118 and 119 boundaries | `make test-long` (`rx_long_lane_t3`, `rx_long_lane_t4`) |
 | Pass length and router cycles with one line lane inverted at 5 %, t=3 / t=4 (median / 99% / max) | ends by cycle 425, at most 8 extra cycles, no skipped group or late pass | pass end 397 / 398 / 399 and 398 / 400 / 401 cycles, last issue at most cycle 379. Extra router cycles 0 / 2 / 3 and 1 / 4 / 5, router hold cycles at most 0 and 3. 0 groups skipped and 0 late passes over 114 and 115 passes | `make test-long` (`rx_long_lane_t3`, `rx_long_lane_t4`), `dv/unit/rx_decode/margin_report.py` |
@@ -314,9 +314,16 @@ layout.
 | Item | Reason |
 |---|---|
 | T3 at 2.0e-3 misses the residual-error target (`rx_long_t3_seed108` in `dv/lists/known_failures.txt`) | The model flags about one block in 3,100 after start-up (34 in 105,000), so about one run of 400 consecutive blocks in eight has a flagged block. The RTL flagged one block in 24 runs of 401 blocks. Every block that the model flagged had its own bits correct at delivery, and those whose reasons were recorded were flagged because the syndrome of their newer pair was still nonzero when delivery started. The testbench then stops on its check that flagged words are zero, which the specification asks of marked blocks only. No block was delivered unflagged with a wrong payload bit. See [Residual block error rate](#residual-block-error-rate) |
-| Dense corrections on one store bank skip groups (`rx_decode_dense_skip`, `_eight`, `_two_banks`, `_split`, `rx_decode_deadline_four`, and the four older `rx_decode_deadline_*` cases, all in `dv/lists/known_failures.txt`) | A dense group corrects t bits in each of its eight codewords, all crossing into the 15 codewords that one store bank holds, so it sends 15 updates to that bank, or 30 when half of the bits lie in the column part. The bank applies one update a cycle and its room mark of 9 lets only 7 entries queue, so the router holds and the deadline skips 9, 30, 30, 121 and 4 groups in the five cases named first. Those five passed with the previous store, whose merging pool of 32 entries a bank missed 450 MHz, so they are regressions. A merging FIFO was also run and skipped nearly as many groups (`doc/design_review.rst`, row D6). The data stays correct, because every pass of these tests equals the model run over the groups it issued. Random errors at the target rates and a noisy line lane skip no group, because the store interleave spreads a line lane over 15 banks |
-| Hold slack before placement is slightly negative | `plm_corr_router`, and with it the decode loop, the receive core and the block, has -1.6 ps from a flop to the write data of its input FIFO macros. `plm_wm_bank` had -1.1 ps from `arrive_addr_i` to the macro address, which the hold repair after its clock tree cleared (`make -C syn layout UNIT=plm_wm_bank`). The router has not been laid out, so its hold repair has not been run |
-| Four units and the large ones are not laid out | `make pnr` takes one unit at a time through the stock flow to detailed route. `plm_syn_bank` and `plm_regfile` pass (table above). `plm_rx_ctrl`, `plm_sched`, `plm_wm_bank` and `plm_deframer` have not been run, because a run took up to 139 minutes on the shared machine. `plm_tx_framer` and `plm_bch_dec` would need more memory than one run may use beside other work, and the units past 40,000 cells and the assemblies are laid out by no run (`syn/README.rst`, Units not laid out). Without every unit routed, the block does not pass the sign-off of `make pnr` |
+| Dense corrections aimed at one store bank skip groups (`rx_decode_dense_skip`, `_eight`, `_two_banks`, `_split` and the five `rx_decode_deadline_*` cases, all in `dv/lists/known_failures.txt`) | A dense group corrects t bits in each of its eight codewords, all crossing into the 15 codewords that one store bank holds, so it sends 15 updates to that bank, or 30 when half of the bits lie in the column part. The router admits a group only while its work can settle before the next boundary, and drops the rest of the pass once one group does not fit, so these cases skip 7 to 349 groups where the tests allow none. No pass is late, and every pass equals the model run over the groups it applied. The previous store, whose merging pool of 32 entries a bank missed 450 MHz, took the first of these cases without a skip (`doc/design_review.rst`, rows D6 and D7). Random errors at the target rates and a noisy line lane skip no group, because the store interleave spreads a line lane over 15 banks. The top-level tests with t errors in every column (`rx_dense_cols_*`) skip groups and pass by their own rules |
+| The router's admission bound rests on service intervals that are not proved | The bound takes a store bank to apply a queued update at least every 2 cycles and a window-memory bank a flip every 3. Only the simulation assertions `ScatterBeforeBoundary` and `SummarizedSettledAtBoundary` check that admitted groups settle in time. The proof harnesses let the router cut in any cycle but do not prove the bound. The bound is cautious for groups of the three oldest pairs, so dense errors there cut a pass early |
+| A router drop in the boundary cycle would not carry the cut into the next pass | Only the issue deadline, which stops issue well before the boundary, keeps groups of an old pass from reaching the router in that cycle. No test aims at it |
+| Soft-reset paths through the clear pins are not signed off | The clear and preset arcs are on in every flow stage. After synthesis the paths from a direction's `rst_ni` through a clear pin fail by 0.2 to 3.8 ns in the units, because the reset net is not yet buffered (`syn/README.rst`, Reset paths). No layout has run with the arcs on, and the assemblies, which hold the soft-reset tree from the `CTRL` flops, were not run with them. The first cycle of a soft reset no longer depends on the clear: the register file masks the inputs of that direction and the top gates the three port enables, both from the `CTRL` flops |
+| The large units are timed with the one-cycle port budget only where listed | `plm_syndrome_engine`, `plm_stair_encoder`, `plm_rx_core` and `plm_fec_top` were not synthesized with the current constraints (`syn/README.rst`, Results) |
+| `RX_STATUS` code and frame count change a few words apart | The code field takes the new code one valid word after the frame decision and the frame count changes at the block start, 2 to 4 valid words later, so a read in between shows the new code with the previous block's count. No test reads in that window |
+| The long-run testbench requires every flagged word to be zero | The specification delivers a flagged block that is not marked as it stands. The testbench of `make test-long` stops at the first flagged block after start-up, which is already a failed block for the residual-error count, so `rx_long_t3_seed108` stops there |
+| Reset guards of the assertions reach back at most 15 edges | `PLM_RESET_HELD` counts the edges since a reset in a 4-bit counter, so a check that needed more than 15 would never run. The deepest guard is 5 edges. A reset pulse that falls and rises between two edges is not driven by any test, and the testbench APB master is not reset |
+| Hold slack before placement is negative on register to output paths | Every unit shows about -91 to -93 ps at BC after synthesis on a path from a flop to an output, because the ports are timed against `clk_block` with its 130 ps latency while the unit's own clock is still ideal. The clock tree adds the unit's insertion delay. `plm_corr_router` also has -1.6 ps from a flop to the write data of its input FIFO macros, hidden behind that figure. The router has not been laid out, so its hold repair has not been run |
+| No unit is laid out with the current RTL and constraints | `make pnr` takes one unit at a time through the stock flow to detailed route. `plm_syn_bank` and `plm_regfile` passed (table above) before the soft-reset masks, the clear arcs and the one-cycle port budget, so their layouts are out of date. `plm_rx_ctrl`, `plm_sched`, `plm_wm_bank` and `plm_deframer` have not been run, because a run took up to 139 minutes on the shared machine. `plm_tx_framer` and `plm_bch_dec` would need more memory than one run may use beside other work, and the units past 40,000 cells and the assemblies are laid out by no run (`syn/README.rst`, Units not laid out). Without every unit routed, the block does not pass the sign-off of `make pnr` |
 | `plm_syn_bank` was laid out without a hold margin | Its run came before `HOLD_SLACK_MARGIN = 20` was set and met hold at BC by 5.2 ps. `plm_regfile` missed hold at BC by 5.9 ps without the margin and met it by 8.4 ps with it |
 | One port latency serves both corners | The virtual clock `clk_block` carries 130 ps of insertion delay. The routed units showed 60 to 102 ps at BC and 118 to 175 ps at WC, so setup at WC on input paths is up to 45 ps optimistic, and register-to-output hold paths of small units lean on the hold margin |
 | Four laid-out units have no netlist main test | `plm_syn_bank`, `plm_sched`, `plm_rx_ctrl` and `plm_deframer` pass only the reset check from X, so `make -C syn netlist` fails for them. They have no unit test of their own to reuse, and no main test with its own reference has been written. The register file's netlist test leaves out the counter saturation test (16.8 million cycles) unless asked. The strict macro models, which make read data unknown after a cycle without a read and on a register file read of the address written at the same edge, are used by every netlist test and by the `rx_core` and `top_rx` lists |
@@ -341,4 +348,4 @@ layout.
 | Some proof properties live only in the proof harnesses | The transmit FIFO's data scoreboard, the properties that span the register file and the transmitter, and the router FIFO's followed group need a freely chosen value or a second unit, so no simulation checks them. The store bank proof assumes that arrivals and write-backs reach the bank, through its internals |
 | The router FIFO proof models the router side | The FIFO pops on a free input, and the scheduler's backlog input is the FIFO count only, so its deadline sees fewer groups than behind the real router's two stages. The order, credit and overflow properties do not depend on the deadline |
 | The receive lock and loss proofs cut the alignment search out | Its lanes are free inputs, limited to what the search guarantees (no hit at the first step, a hit only in the lane's own span), and nothing proves those limits against `plm_rx_align` |
-| The synthesis figures of `plm_corr_router`, `plm_rx_decode`, `plm_rx_core` and `plm_fec_top` predate the interleaved store and the router input FIFO's own module | They were not run again after those changes. The store alone was run again and has 376,914 cells and +368.1 ps (`make -C syn synth UNIT=plm_syn_store`), against a budget of 400,000 cells. Every synthesis figure predates the virtual port clock of `syn/constraint.sdc`, which moves the port delays by the block's clock latency |
+| The synthesis figures of `plm_rx_core` and `plm_fec_top` predate the interleaved store, the router's admission bound, the soft-reset masks and the one-cycle port budget | They were not run again after those changes. The units that changed were synthesized again with the current constraints (`syn/README.rst`, Results), and the router and the decode loop also on the RTL of the interleave alone |
