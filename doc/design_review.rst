@@ -459,6 +459,80 @@ short of room holds only the router.
        ``rx_decode_row_set*``, ``rx_dense_cols_*``, ``rx_decode_dense_*``
        and ``rx_decode_deadline_*``
 
+Router admission bound
+----------------------
+
+The change of row D7 was reviewed once by a reader who had only the
+requirements, the plan and the Pass timing section of the specification. Each
+case was worked by hand, and rows A1, A2 and A4 were then checked against the
+RTL. Rows A3 and A5 are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - The fill levels floor a bank's fill, so a window bank at 12 entries
+       that reports 8 lets a departing-pair group through whose flip lands at
+       cycle 459.
+     - none
+     - No fault. A level is set while every bank's fill is at or below its
+       mark, and the router takes the lowest set mark, so the fill it uses is
+       an upper bound. The specification now says so.
+     - ``SummarizedSettledAtBoundary``, ``ScatterBeforeBoundary``
+   * - A2
+     - With ``RX_PASSES`` at 2, a write-back sent at cycle 447 waits behind 13
+       queued updates and is not yet applied when the next pass reads its
+       codeword, so the read misses it and the bits are corrected twice.
+     - none
+     - No fault. A write-back does not queue. It has the highest priority in
+       the bank pipeline and is served within three cycles, and an issue read
+       of its key while it is pending is an assertion failure.
+     - ``WritebackServedInTime``, ``IssueNotWrittenBack``
+   * - A3
+     - The count of B(m-7) is read from row 0 of B(m-6) at the start of
+       period m. Column codewords of pair m-5 cross that row, but only the
+       departing pair's flips must be applied before the boundary. A
+       pair m-5 group admitted late in a pass, behind dense groups of the
+       departing pair, can leave a flip into the overhead of B(m-6) queued
+       when the count is read.
+     - moderate
+     - Open. The flip bound should also cover the groups of pair m-5. No test
+       has shown the case.
+     - not covered
+   * - A4
+     - The router is held until cycle 447 while groups issued at 412 to 425 wait
+       in its FIFO, and they reach the scatter step after the boundary, where
+       the cycle count has restarted.
+     - none
+     - No fault for a group in the router at the boundary. A group that
+       reaches its first scatter step in the boundary cycle is judged by the
+       bound of the old period, fails it and flushes the FIFO and both stages.
+       Groups still in the decoders at the boundary would not be refused, and
+       only the issue deadline keeps them out (README known issues).
+     - ``LoopEmptyAtBoundary``
+   * - A5
+     - The store service interval of 2 cycles assumes the bank pipeline serves
+       its FIFO every other cycle. Updates left by the previous pair share the
+       macro of the pair being issued, so issue reads every third cycle, the
+       write-backs and a row arrival can take four cycles in a row from them.
+     - minor
+     - Open. The bound needs a constant term or an interval of 3 for entries
+       of the issuing pair's parity. Only the simulation assertions check it.
+     - ``ScatterBeforeBoundary``, ``SummarizedSettledAtBoundary``
+   * - A6
+     - The count read at aligned word 1 of B(m) could meet the arrival write
+       of row 0 of B(m) in the same window banks, as in row R9.
+     - none
+     - No fault shown. The window memory asserts that no two accesses meet on
+       a bank in any cycle.
+     - ``NoBankCollision``
+
 Store bank interleave
 ---------------------
 

@@ -528,9 +528,11 @@ update at least once every 2 cycles, and a window bank a queued flip at least
 once every 3 cycles. The router holds only while some bank FIFO is above its
 room mark (7 entries in a store bank, 16 in a window bank). Entries reach a
 bank in order, so only those beyond the mark can keep it above the mark, each
-for at most one service interval. The router takes the fill of the fullest
-bank of each kind from the levels that every bank reports (store 0, 2, 4, 7,
-10 and 13 entries, window 0, 3, 8, 16, 22 and 27 entries). It adds the entries
+for at most one service interval. Every bank reports for each of six marks
+whether its fill is at or below it (store 0, 2, 4, 7, 10 and 13 entries, window
+0, 3, 8, 16, 22 and 27 entries), and the router takes as the fill of the
+fullest bank of each kind the lowest mark that every bank is at or below, or
+the FIFO depth when there is none. This is an upper bound of the fill. It adds the entries
 of the two emits made since those levels were sampled and those of the group's
 own steps, and allows the resulting hold time. The simulation assertions
 ``ScatterBeforeBoundary`` (every admitted group against cycle 447) and
