@@ -517,15 +517,19 @@ admits each group, at its first scatter step, only if a bound says that the
 group finishes scattering by cycle 447, so that it retires before a boundary at
 cycle 449. A group of the three oldest pairs of the pass must also have its
 crossing updates applied in the store by cycle 447, because those pairs change
-the two pairs summarized at the boundary. A group of the departing pair must
-have its flips applied in the window memory by then as well, because the older
-block of that pair is delivered from the boundary on. Crossing updates of newer
+the two pairs summarized at the boundary. A group of the departing pair or of the
+pair after it must have its flips applied in the window memory by then as well,
+because the deframer reads their blocks from the boundary on (the older block
+of the departing pair for delivery, and its newer block for the count). Crossing updates of newer
 pairs may still wait in a store bank at the boundary, because they are taken
 into the reads of the next pass.
 
 The bound rests on two service intervals. A store bank applies a queued
-update at least once every 2 cycles, and a window bank a queued flip at least
-once every 3 cycles. The router holds only while some bank FIFO is above its
+update at least once every 4 cycles, and a window bank a queued flip at least
+once every 3 cycles. The store figure holds for updates left by the previous
+pair, which share the macro of the pair being issued, so that in any three
+cycles an issue read and a write-back can take two, and a row arrival one more
+in fifteen. The router holds only while some bank FIFO is above its
 room mark (7 entries in a store bank, 16 in a window bank). Entries reach a
 bank in order, so only those beyond the mark can keep it above the mark, each
 for at most one service interval. Every bank reports for each of six marks

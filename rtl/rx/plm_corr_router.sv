@@ -751,14 +751,14 @@ module plm_corr_router
   // Every admitted group must finish scattering before a boundary 449 cycles after the last
   // one, so that the next pass starts with the loop empty. A group of the three oldest pairs
   // must also have its store updates applied, because they change the pairs summarized at the
-  // boundary, and a group of the departing pair its flips, because its older block is delivered
-  // from then on. The first group that fails is dropped together with every group behind it,
-  // and later arrivals of the pass are refused, so the applied groups stay a prefix of the
-  // issue order and a cut costs no time.
+  // boundary, and a group of the departing pair or the pair after it its flips, because the
+  // deframer reads their blocks from then on. The first group that fails is dropped together
+  // with every group behind it, and later arrivals of the pass are refused, so the applied
+  // groups stay a prefix of the issue order and a cut costs no time.
   //
   // The router holds only while some bank FIFO is above its room mark. Entries reach a bank in
   // order, so only those after the first mark-many can lift it above the mark, and each such
-  // entry keeps it there for at most one service interval, 2 cycles in a store bank and 3 in a
+  // entry keeps it there for at most one service interval, 4 cycles in a store bank and 3 in a
   // window bank, and the hold follows two cycles later. The entries counted are the fill at the
   // end of the cycle two before the decision, taken as the lowest level mark of the fullest
   // bank, the entries of the two emits since, each weighed at the most its step sends to one
@@ -794,6 +794,7 @@ module plm_corr_router
   logic [Steps-1:0] flip_fits_q;
   plm_pair_slot_t departing_q;
   logic summarized;
+  logic flipped_read;
   logic fits;
 
   always_comb begin
@@ -857,17 +858,21 @@ module plm_corr_router
   end
 
   // Select the bounds of the group's pair
+  // The departing pair flips into the block delivered next and the block whose count is read
+  // at the boundary, and the pair after it flips into that count block too.
   always_comb begin
     logic [PLM_PAIR_SLOT_W:0] step;
-    summarized = 1'b0;
+    summarized   = 1'b0;
+    flipped_read = 1'b0;
     for (int unsigned ahead = 0; ahead < 3; ahead++) begin
       step = (PLM_PAIR_SLOT_W + 1)'(ahead);
       if (b_info_q.slot == pair_slot_add(departing_q, step)) summarized = 1'b1;
+      if (ahead < 2 && b_info_q.slot == pair_slot_add(departing_q, step)) flipped_read = 1'b1;
     end
   end
 
   assign fits = scatter_fits_q[last_step_q] && (!summarized || store_fits_q[last_step_q]) &&
-      (b_info_q.slot != departing_q || flip_fits_q[last_step_q]);
+      (!flipped_read || flip_fits_q[last_step_q]);
   assign drop = b_valid_q && step_q == '0 && !fits;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
