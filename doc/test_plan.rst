@@ -417,7 +417,8 @@ that they stay clear of changes inside the router and the store.
      - ``rx_noisy_lane``, ``rx_decode_noisy_lane``, ``rx_decode_noisy_lane_t3``
    * - ``rx_pass_late``
      - A pass starts late because groups of the previous pass are in flight.
-     - ``rx_noisy_lane``, ``rx_decode_noisy_lane``, ``rx_decode_noisy_lane_t3``
+     - Excluded as unreachable, because the router's admission bound empties the
+       loop before every boundary (``dv/coverage/exclusions.txt``)
    * - ``rx_store_fifo_room_mark``
      - A store bank FIFO reaches its room mark, so its room flag falls.
      - ``rx_noisy_lane``, ``rx_decode_noisy_lane``, ``rx_decode_noisy_lane_t3``

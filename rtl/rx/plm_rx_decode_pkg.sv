@@ -70,23 +70,23 @@ package plm_rx_decode_pkg;
 
   function automatic int unsigned plm_store_level_mark(int unsigned level);
     case (level)
-      0: return 0;
-      1: return 2;
-      2: return 4;
-      3: return PLM_UPD_FIFO_DEPTH - PLM_STORE_ROOM_MARK;
-      4: return 10;
-      default: return 13;
+      0: plm_store_level_mark = 0;
+      1: plm_store_level_mark = 2;
+      2: plm_store_level_mark = 4;
+      3: plm_store_level_mark = PLM_UPD_FIFO_DEPTH - PLM_STORE_ROOM_MARK;
+      4: plm_store_level_mark = 10;
+      default: plm_store_level_mark = 13;
     endcase
   endfunction
 
   function automatic int unsigned plm_flip_level_mark(int unsigned level);
     case (level)
-      0: return 0;
-      1: return 3;
-      2: return 8;
-      3: return PLM_FLIP_FIFO_DEPTH - PLM_ROOM_MARK;
-      4: return 22;
-      default: return 27;
+      0: plm_flip_level_mark = 0;
+      1: plm_flip_level_mark = 3;
+      2: plm_flip_level_mark = 8;
+      3: plm_flip_level_mark = PLM_FLIP_FIFO_DEPTH - PLM_ROOM_MARK;
+      4: plm_flip_level_mark = 22;
+      default: plm_flip_level_mark = 27;
     endcase
   endfunction
 
