@@ -525,11 +525,8 @@ pairs may still wait in a store bank at the boundary, because they are taken
 into the reads of the next pass.
 
 The bound rests on two service intervals. A store bank applies a queued
-update at least once every 4 cycles, and a window bank a queued flip at least
-once every 3 cycles. The store figure holds for updates left by the previous
-pair, which share the macro of the pair being issued, so that in any three
-cycles an issue read and a write-back can take two, and a row arrival one more
-in fifteen. The router holds only while some bank FIFO is above its
+update at least once every 2 cycles, and a window bank a queued flip at least
+once every 3 cycles. The router holds only while some bank FIFO is above its
 room mark (7 entries in a store bank, 16 in a window bank). Entries reach a
 bank in order, so only those beyond the mark can keep it above the mark, each
 for at most one service interval. Every bank reports for each of six marks

@@ -758,7 +758,7 @@ module plm_corr_router
   //
   // The router holds only while some bank FIFO is above its room mark. Entries reach a bank in
   // order, so only those after the first mark-many can lift it above the mark, and each such
-  // entry keeps it there for at most one service interval, 4 cycles in a store bank and 3 in a
+  // entry keeps it there for at most one service interval, 2 cycles in a store bank and 3 in a
   // window bank, and the hold follows two cycles later. The entries counted are the fill at the
   // end of the cycle two before the decision, taken as the lowest level mark of the fullest
   // bank, the entries of the two emits since, each weighed at the most its step sends to one

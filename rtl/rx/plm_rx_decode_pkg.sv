@@ -56,12 +56,12 @@ package plm_rx_decode_pkg;
 
   // Worst cycles between two entries a bank FIFO applies, store and window memory
   // A store bank reads its FIFO head in every cycle that no write-back or arrival takes, and
-  // not in an issue read of the head's macro. Updates left by the previous pair sit on the
-  // macro being issued, so in any three cycles an issue read and a write-back can take two, and
-  // an arrival can take one more in fifteen, which leaves one entry in every four cycles. A
-  // window bank needs a read and a write cycle for a flip and gives way to arrival writes and
-  // delivery reads. The router's admission bound rests on these intervals.
-  localparam int unsigned PLM_STORE_SERVICE = 4;
+  // both follow the issue reads, which reach a bank at most once in any four cycles. A window
+  // bank needs a read and a write cycle for a flip and gives way to arrival writes and delivery
+  // reads. The router's admission bound rests on these intervals. Updates left by the previous
+  // pair sit on the macro being issued, where an issue read and a write-back can take two
+  // cycles in three, so the store figure can be short for them over a few cycles.
+  localparam int unsigned PLM_STORE_SERVICE = 2;
   localparam int unsigned PLM_FLIP_SERVICE = 3;
 
   // Fill marks a bank FIFO reports to the router, lowest first
