@@ -465,7 +465,7 @@ Router admission bound
 The change of row D7 was reviewed once by a reader who had only the
 requirements, the plan and the Pass timing section of the specification. Each
 case was worked by hand, and rows A1, A2 and A4 were then checked against the
-RTL. Rows A3 and A5 are open.
+RTL. Row A5 is open.
 
 .. list-table::
    :header-rows: 1
@@ -502,9 +502,9 @@ RTL. Rows A3 and A5 are open.
        departing pair, can leave a flip into the overhead of B(m-6) queued
        when the count is read.
      - moderate
-     - Open. The flip bound should also cover the groups of pair m-5. No test
-       has shown the case.
-     - not covered
+     - The flip bound now covers the groups of the pair after the departing
+       one as well. No test aims at the case itself.
+     - ``ReadSettledSlot``, ``rx_dense_cols_*``, ``rx_decode_row_set*``
    * - A4
      - The router is held until cycle 447 while groups issued at 412 to 425 wait
        in its FIFO, and they reach the scatter step after the boundary, where
@@ -522,8 +522,10 @@ RTL. Rows A3 and A5 are open.
        macro of the pair being issued, so issue reads every third cycle, the
        write-backs and a row arrival can take four cycles in a row from them.
      - minor
-     - Open. The bound needs a constant term or an interval of 3 for entries
-       of the issuing pair's parity. Only the simulation assertions check it.
+     - Open. An interval of 3 or 4 cycles made the directed crowded-bank
+       case ``rx_decode_directed`` skip 5 or 6 groups, so the interval stays
+       at 2 until the bound can tell such entries apart. Only the simulation
+       assertions check it.
      - ``ScatterBeforeBoundary``, ``SummarizedSettledAtBoundary``
    * - A6
      - The count read at aligned word 1 of B(m) could meet the arrival write
