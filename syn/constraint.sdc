@@ -75,6 +75,25 @@ if {$unit eq "plm_regfile"} {
     [get_ports {stat_o[0]}]
 }
 
+# Split the credit return of the decode loop along its chain
+# A group leaves the decoders from a flop, and in the same cycle the router turns its arrival,
+# a pop or a cut into credit_return_o, which the scheduler adds into its credit count. The
+# shares add up to one cycle: the decoder output 10 %, the router 30 % and the scheduler 60 %.
+# The router's share covers about 250 ps measured after synthesis with margin.
+set credit_valid_arrival [expr {0.1 * $clk_period}]
+set credit_return_arrival [expr {0.4 * $clk_period}]
+
+if {$unit eq "plm_bch_dec"} {
+  set_output_delay -max [expr {$clk_period - $credit_valid_arrival}] -clock clk_block \
+    [get_ports valid_o]
+} elseif {$unit eq "plm_corr_router"} {
+  set_input_delay -max $credit_valid_arrival -clock clk_block [get_ports dec_valid_i]
+  set_output_delay -max [expr {$clk_period - $credit_return_arrival}] -clock clk_block \
+    [get_ports {credit_return_o[*]}]
+} elseif {$unit eq "plm_sched"} {
+  set_input_delay -max $credit_return_arrival -clock clk_block [get_ports {credit_return_i[*]}]
+}
+
 # Drive and load the ports like a neighbouring unit
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.9 [all_outputs]
