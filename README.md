@@ -120,48 +120,48 @@ that matches nothing, and on one of class `unreachable`, `default` or
 whole, because `bch_dec_tables` compares it with its generator.
 
 The table below comes from `python3 dv/coverage/check.py --markdown` on the merged data of one
-`bash .ci/run` on a clean clone (180 entries, every simulation of the lists merged). Files that the
-table leaves out are excluded as a whole. Cover points are counted under the unit that holds them,
-and the bound testbench modules under `plm_tb_cover` and `plm_tb_cover_decode`. Three cover points
-are excluded with their reasons (135 of 135 counted points hit).
+`bash .ci/run` on a clean clone (198 entries, all 148 simulations of the lists merged). Files that
+the table leaves out are excluded as a whole. Cover points are counted under the unit that holds
+them, and the bound testbench modules under `plm_tb_cover` and `plm_tb_cover_decode`. Four cover
+points are excluded with their reasons (134 of 134 counted points hit).
 
 | Unit | Lines | Branches | Cover points |
 |---|---|---|---|
 | `plm_bch_pkg` | 26/26 (100.0 %) | 2/2 (100.0 %) | none |
-| `plm_rx_decode_pkg` | 21/21 (100.0 %) | 2/2 (100.0 %) | none |
+| `plm_rx_decode_pkg` | 37/37 (100.0 %) | 14/14 (100.0 %) | none |
 | `plm_ram_sp` | 12/12 (100.0 %) | 8/8 (100.0 %) | none |
 | `plm_ram_1r1w` | 12/12 (100.0 %) | 8/8 (100.0 %) | none |
 | `plm_tx_fifo` | 14/14 (100.0 %) | 8/8 (100.0 %) | none |
 | `plm_tx_packer` | 82/82 (100.0 %) | 39/39 (100.0 %) | none |
-| `plm_tx_framer` | 157/157 (100.0 %) | 69/69 (100.0 %) | 17/17 |
-| `plm_stair_encoder` | 155/155 (100.0 %) | 42/42 (100.0 %) | none |
-| `plm_rx_hunt` | 96/96 (100.0 %) | 32/32 (100.0 %) | none |
+| `plm_tx_framer` | 153/153 (100.0 %) | 70/70 (100.0 %) | 17/17 |
+| `plm_stair_encoder` | 156/156 (100.0 %) | 45/45 (100.0 %) | none |
+| `plm_rx_hunt` | 94/94 (100.0 %) | 33/33 (100.0 %) | none |
 | `plm_rx_align` | 114/114 (100.0 %) | 31/31 (100.0 %) | none |
 | `plm_rx_sched` | 57/57 (100.0 %) | 21/21 (100.0 %) | 12/12 |
 | `plm_rx_framer` | 216/216 (100.0 %) | 71/71 (100.0 %) | 13/13 |
-| `plm_wm_flip_queue` | 60/60 (100.0 %) | 10/10 (100.0 %) | none |
+| `plm_wm_flip_queue` | 63/63 (100.0 %) | 10/10 (100.0 %) | none |
 | `plm_wm_bank` | 137/138 (99.3 %) | 51/52 (98.1 %) | none |
-| `plm_window_mem` | 110/110 (100.0 %) | 30/30 (100.0 %) | none |
+| `plm_window_mem` | 111/111 (100.0 %) | 33/33 (100.0 %) | none |
 | `plm_rx_ctrl` | 68/68 (100.0 %) | 30/30 (100.0 %) | none |
 | `plm_dfr_overhead` | 46/46 (100.0 %) | 16/16 (100.0 %) | none |
 | `plm_dfr_pack` | 48/48 (100.0 %) | 23/23 (100.0 %) | none |
 | `plm_deframer` | 224/224 (100.0 %) | 95/95 (100.0 %) | 5/5 |
-| `plm_rx_core` | 61/61 (100.0 %) | 36/36 (100.0 %) | none |
-| `plm_syndrome_engine` | 123/123 (100.0 %) | 50/50 (100.0 %) | none |
+| `plm_rx_core` | 62/62 (100.0 %) | 39/39 (100.0 %) | none |
+| `plm_syndrome_engine` | 124/124 (100.0 %) | 53/53 (100.0 %) | none |
 | `plm_bch_locator` | 88/88 (100.0 %) | 19/20 (95.0 %) | none |
 | `plm_bch_roots` | 150/150 (100.0 %) | 52/52 (100.0 %) | none |
 | `plm_bch_check` | 48/48 (100.0 %) | 19/19 (100.0 %) | none |
-| `plm_bch_dec` | 10/10 (100.0 %) | 5/5 (100.0 %) | none |
-| `plm_syn_bank` | 204/206 (99.0 %) | 67/69 (97.1 %) | none |
+| `plm_bch_dec` | 11/11 (100.0 %) | 8/8 (100.0 %) | none |
+| `plm_syn_bank` | 207/209 (99.0 %) | 67/69 (97.1 %) | none |
 | `plm_syn_store` | 121/121 (100.0 %) | 42/42 (100.0 %) | none |
 | `plm_sched` | 103/103 (100.0 %) | 40/40 (100.0 %) | none |
-| `plm_route_fifo` | 35/35 (100.0 %) | 15/15 (100.0 %) | none |
-| `plm_corr_router` | 302/305 (99.0 %) | 60/61 (98.4 %) | none |
-| `plm_rx_decode` | 24/24 (100.0 %) | 2/2 (100.0 %) | none |
-| `plm_regfile` | 175/175 (100.0 %) | 72/72 (100.0 %) | 32/32 |
+| `plm_route_fifo` | 38/38 (100.0 %) | 18/18 (100.0 %) | none |
+| `plm_corr_router` | 390/393 (99.2 %) | 103/104 (99.0 %) | none |
+| `plm_rx_decode` | 25/25 (100.0 %) | 5/5 (100.0 %) | none |
+| `plm_regfile` | 176/176 (100.0 %) | 79/79 (100.0 %) | 32/32 |
 | `plm_fec_top` | 3/3 (100.0 %) | 2/2 (100.0 %) | none |
 | `plm_tb_cover` | | | 48/48 |
-| `plm_tb_cover_decode` | | | 8/8 |
+| `plm_tb_cover_decode` | | | 7/7 |
 
 ## Layout
 
@@ -193,7 +193,7 @@ are excluded with their reasons (135 of 135 counted points hit).
 | Store read port busy while the newest pair issues, t=3 / t=4 (mean / busiest macro) | below 75 % | 21.9 % / 22.2 % and 25.4 % / 25.9 % over 420 blocks | `make test-long` (`rx_long_t3`, `rx_long_t4`) |
 | Deepest bank FIFO at the target rates, t=3 / t=4 (store FIFOs of 16, flip FIFOs of 32) | reported | store 7 / 10 entries, flips 10 / 18 entries over 420 blocks | `make test-long` (`rx_long_t3`, `rx_long_t4`) |
 | Overhead reads that the next pass would have changed, t=3 / t=4 | counted | 0 of 421 / 0 of 421 | `make test-long` (`rx_long_overhead_t3`, `rx_long_overhead_t4`) |
-| Skipped decoder groups and late passes | none at the target rates | 0 and 0 over 414 passes in each code at the target rates, and in the write-back, crowded-bank, inverted-row and noisy-lane cases (one line lane at 3.5 % in either code). Dense groups aimed at one store bank skip groups (known issue) but no pass is late. Every pass, also after a skip, equals the model run over the groups it applied | `rx_long_t3`, `rx_long_t4`, `rx_decode` list |
+| Skipped decoder groups and late passes | none at the target rates | 0 and 0 over 414 passes in each code at the target rates, also with the router's admission bound, whose runs gave the same pass-length, router, store-port and FIFO figures as the rows above, and in the write-back, crowded-bank, inverted-row and noisy-lane cases (one line lane at 3.5 % in either code). Dense groups aimed at one store bank skip groups (known issue) but no pass is late. Every pass, also after a skip, equals the model run over the groups it applied | `rx_long_t3`, `rx_long_t4`, `rx_decode` list |
 | Skipped decoder groups and late passes with one line lane stuck, random errors at 1.0e-3, `RX_PASSES` stepped from 5 to 3, 4, 2 and back to 5 | none | 0 and 0 in t=3 (lane stuck at 1) and t=4 (lane stuck at 0) over 40 frames, and with a lane at 50 % over 16 frames in t=4 with `RX_PASSES` at 3. Extra router cycles at most 1 a pass. With the store bank taken from the low five bits of the codeword, the same runs skipped 776, 891 and 274 groups and ran 20, 24 and 7 passes late | `make test` (`rx_stuck_lane_t3`, `rx_stuck_lane_t4`, `rx_noisy_lane`) |
 | Residual errors with one line lane inverted at 5 %, t=3 at 2.0e-3 / t=4 at 3.0e-3, five passes | none | none over 107 and 108 blocks, compared with the sent client words, no block flagged after start-up. The stored-syndrome check compared 560 and 565 pairs at 118 and 119 boundaries | `make test-long` (`rx_long_lane_t3`, `rx_long_lane_t4`) |
 | Pass length and router cycles with one line lane inverted at 5 %, t=3 / t=4 (median / 99% / max) | ends by cycle 425, at most 8 extra cycles, no skipped group or late pass | pass end 397 / 398 / 399 and 398 / 400 / 401 cycles, last issue at most cycle 379. Extra router cycles 0 / 2 / 3 and 1 / 4 / 5, router hold cycles at most 0 and 3. 0 groups skipped and 0 late passes over 114 and 115 passes | `make test-long` (`rx_long_lane_t3`, `rx_long_lane_t4`), `dv/unit/rx_decode/margin_report.py` |
@@ -201,7 +201,7 @@ are excluded with their reasons (135 of 135 counted points hit).
 | Steady 200 Gb/s client held off | never | never | `tx_steady_200g` |
 | Setup slack at the slow corner after synthesis, 450 MHz | no negative slack | +400.3 ps for the whole block (`plm_fec_top`, 2,810,205 cells, 242,518 flops, 152 macros, 466,897.3 um2), assembled from its parts. The receive core has +452.3 ps (2,382,739 cells), the decode loop +551.3 ps (1,202,371 cells), and the units +327.7 ps (`plm_tx_framer`) to +1,260.2 ps (`plm_syndrome_engine`). Timing is taken before placement, with no wires | `make synth`, table in `syn/README.rst` |
 | Planted faults caught | 30, at most two waived | 27 of 30 killed, m036 proved equivalent by eqy, m011 and m034 survive and are waived. The six rows of the rebuilt decode loop were drawn again on the new RTL | `make test` (`mutants`) |
-| `.ci/run` time, clean clone | about half an hour on 8 cores, within 60 minutes on two cores | 28 minutes 19 s on 8 cores with an empty HOME and compiler cache, while a layout run used 4 of the cores: lint, elab, 16 proofs, every test with coverage, the coverage check and the mutant run (590 s, 1,961 CPU-seconds), 171 passed, 9 known failures. That run failed only the coverage check, on the interleave check functions of `plm_syn_store`, which are now excluded as assertion code and the check passes on its data. The two-core time with coverage has not been measured | `bash .ci/run` |
+| `.ci/run` time, clean clone | about half an hour on 8 cores, within 60 minutes on two cores | 14 minutes 0 s on 8 cores with an empty HOME and compiler cache, while two synthesis runs used two further cores: lint, elab, 16 proofs, every test with coverage, the coverage check and the mutant run (228 s, 671 CPU-seconds), 190 passed, 0 failed, 9 known failures, 3,658 CPU-seconds in builds, tests and checks. The two-core time is in the known issues | `bash .ci/run` |
 | Cost of coverage in the test run | reported | A top-level simulation takes about 2.4 times its CPU time (`ctrl_reset_tx`, 20.2 s with coverage against 8.3 s without, same seed, run side by side). The coverage builds took 1,128 CPU-seconds for the top-level testbench, 676 for the receive core, 314 for the decode loop and 270 for the syndrome store, on two cores of a machine that other builds kept at a load of about 20. Top-level builds without coverage on other branches took 1,211 to 1,481 CPU-seconds in the same hour, so the build cost is within that spread. The whole coverage run of the test lists took 3,140 CPU-seconds in builds and 2,445 in tests and checks, 127 simulations merged. Its wall time says nothing on that machine, and the whole `.ci/run` with coverage has not been timed | `dv/run_tests.py --coverage --jobs 2` on the test lists without lint, elab and the mutants |
 
 ### Residual block error rate
