@@ -94,6 +94,23 @@ if {$unit eq "plm_bch_dec"} {
   set_input_delay -max $credit_return_arrival -clock clk_block [get_ports {credit_return_i[*]}]
 }
 
+# Take the bank fill levels straight from flops
+# Every store and window bank reports its fill levels from a register, and the router feeds
+# them through its admission bound into registers in the same cycle. The levels leave their
+# flops within 10 % of the cycle, so the router keeps the other 90 %.
+set level_arrival [expr {0.1 * $clk_period}]
+set level_output_delay [expr {$clk_period - $level_arrival}]
+
+if {$unit in {plm_syn_bank plm_syn_store}} {
+  set_output_delay -max $level_output_delay -clock clk_block [get_ports {upd_level_o[*]}]
+} elseif {$unit eq "plm_wm_bank"} {
+  set_output_delay -max $level_output_delay -clock clk_block [get_ports {level_o[*]}]
+} elseif {$unit eq "plm_window_mem"} {
+  set_output_delay -max $level_output_delay -clock clk_block [get_ports {flip_level_o[*]}]
+} elseif {$unit eq "plm_corr_router"} {
+  set_input_delay -max $level_arrival -clock clk_block [get_ports {upd_level_i[*] flip_level_i[*]}]
+}
+
 # Drive and load the ports like a neighbouring unit
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.9 [all_outputs]
