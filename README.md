@@ -318,7 +318,7 @@ layout.
 | The router's admission bound rests on service intervals that are not proved | The bound takes a store bank to apply a queued update at least every 2 cycles and a window-memory bank a flip every 3. Only the simulation assertions `ScatterBeforeBoundary` and `SummarizedSettledAtBoundary` check that admitted groups settle in time. The proof harnesses let the router cut in any cycle but do not prove the bound. The bound is cautious for groups of the three oldest pairs, so dense errors there cut a pass early. The review of the bound (`doc/design_review.rst`, row A5) found that updates left by the previous pair can be served less often than every 2 cycles over short stretches, because they share the macro of the pair being issued. An interval of 3 or 4 cycles made `rx_decode_directed` skip groups, so the bound keeps 2 and no test has shown a late group |
 | A router drop in the boundary cycle would not carry the cut into the next pass | Only the issue deadline, which stops issue well before the boundary, keeps groups of an old pass from reaching the router in that cycle. No test aims at it |
 | Soft-reset paths through the clear pins are not signed off | The clear and preset arcs are on in every flow stage. After synthesis the paths from a direction's `rst_ni` through a clear pin fail by 0.4 to 26 ns in the units, because the reset net is not yet buffered (`syn/README.rst`, Reset paths). No layout has run with the arcs on, and the assemblies, which hold the soft-reset tree from the `CTRL` flops, were not run with them. The first cycle of a soft reset no longer depends on the clear: the register file masks the inputs of that direction and the top gates the three port enables, both from the `CTRL` flops |
-| Four units are not timed with the one-cycle port budget | `plm_syndrome_engine`, `plm_stair_encoder`, `plm_rx_core` and `plm_fec_top` were not synthesized with the current constraints (`syn/README.rst`, Results). Every other unit meets setup at WC with them, the router by 68.1 ps before layout |
+| Four units are not timed with the one-cycle port budget | `plm_syndrome_engine`, `plm_stair_encoder`, `plm_rx_core` and `plm_fec_top` were not synthesized with the current constraints (`syn/README.rst`, Results). Every other unit meets setup at WC with them, the router by 68.1 ps and the decode loop by 6.7 ps before layout, on paths into the router's admission registers |
 | `RX_STATUS` code and frame count change a few words apart | The code field takes the new code one valid word after the frame decision and the frame count changes at the block start, 2 to 4 valid words later, so a read in between shows the new code with the previous block's count. No test reads in that window |
 | The long-run testbench requires every flagged word to be zero | The specification delivers a flagged block that is not marked as it stands. The testbench of `make test-long` stops at the first flagged block after start-up, which is already a failed block for the residual-error count, so `rx_long_t3_seed108` stops there |
 | Reset guards of the assertions reach back at most 15 edges | `PLM_RESET_HELD` counts the edges since a reset in a 4-bit counter, so a check that needed more than 15 would never run. The deepest guard is 5 edges. A reset pulse that falls and rises between two edges is not driven by any test, and the testbench APB master is not reset |
