@@ -201,7 +201,7 @@ points are excluded with their reasons (134 of 134 counted points hit).
 | Steady 200 Gb/s client held off | never | never | `tx_steady_200g` |
 | Setup slack at the slow corner after synthesis, 450 MHz | no negative slack | +400.3 ps for the whole block (`plm_fec_top`, 2,810,205 cells, 242,518 flops, 152 macros, 466,897.3 um2), assembled from its parts. The receive core has +452.3 ps (2,382,739 cells), the decode loop +551.3 ps (1,202,371 cells), and the units +327.7 ps (`plm_tx_framer`) to +1,260.2 ps (`plm_syndrome_engine`). Timing is taken before placement, with no wires | `make synth`, table in `syn/README.rst` |
 | Planted faults caught | 30, at most two waived | 27 of 30 killed, m036 proved equivalent by eqy, m011 and m034 survive and are waived. The six rows of the rebuilt decode loop were drawn again on the new RTL | `make test` (`mutants`) |
-| `.ci/run` time, clean clone | about half an hour on 8 cores, within 60 minutes on two cores | 14 minutes 0 s on 8 cores with an empty HOME and compiler cache, while two synthesis runs used two further cores: lint, elab, 16 proofs, every test with coverage, the coverage check and the mutant run (228 s, 671 CPU-seconds), 190 passed, 0 failed, 9 known failures, 3,658 CPU-seconds in builds, tests and checks. The two-core time is in the known issues | `bash .ci/run` |
+| `.ci/run` time, clean clone | about half an hour on 8 cores, within 60 minutes on two cores | 14 minutes 0 s on 8 cores with an empty HOME and compiler cache, while two synthesis runs used two further cores: lint, elab, 16 proofs, every test with coverage, the coverage check and the mutant run (228 s, 671 CPU-seconds), 190 passed, 0 failed, 9 known failures, 3,658 CPU-seconds in builds, tests and checks. Under `taskset -c 0,1` on the same commit the run took 29 minutes 5 s with the same verdicts | `bash .ci/run` |
 | Cost of coverage in the test run | reported | A top-level simulation takes about 2.4 times its CPU time (`ctrl_reset_tx`, 20.2 s with coverage against 8.3 s without, same seed, run side by side). The coverage builds took 1,128 CPU-seconds for the top-level testbench, 676 for the receive core, 314 for the decode loop and 270 for the syndrome store, on two cores of a machine that other builds kept at a load of about 20. Top-level builds without coverage on other branches took 1,211 to 1,481 CPU-seconds in the same hour, so the build cost is within that spread. The whole coverage run of the test lists took 3,140 CPU-seconds in builds and 2,445 in tests and checks, 127 simulations merged. Its wall time says nothing on that machine, and the whole `.ci/run` with coverage has not been timed | `dv/run_tests.py --coverage --jobs 2` on the test lists without lint, elab and the mutants |
 
 ### Residual block error rate
@@ -333,7 +333,6 @@ layout.
 | The transmit frame count never reaches its wrap in a test | The count starts at 0 after every reset and a switch target is at most 1,023 frames ahead. The receive side is tested through the wrap with generated lines (`rx_wrap_switch`, `rx_wrap_switch_zero`). The transmit side of a switch across the wrap is proved at a 5-bit frame count (`plm_tx_framer_switch`, `make formal`), and its cover point `tx_switch_across_wrap` is excluded with this reason |
 | Verilator 5.052 counts no hit for a statement that returns from a function | A function whose arms return shows them missed while they run, so `decode_address` of `plm_regfile` is excluded with this reason. Functions written with assignments are counted. Package functions that the RTL calls, such as `gf_mul` in `plm_gf_pkg`, carry no line points at all, so their coverage is not measured |
 | Coverage does not see code that elaboration removes | Generate arms that no build selects and functions that run only at elaboration have no points or are excluded, so a parameter value that no build uses is not reported as missed |
-| The two-core `.ci/run` time with coverage has not been measured | A run under `taskset -c 0,1` was stopped after 43 minutes, when the first full run showed the hunt's read-word fault (review row F5). It had built the top-level testbench with coverage in 1,096 s. A top-level simulation with coverage takes about 2.4 times its CPU time without, so the run may come near its 60-minute limit |
 | Mutants m011 and m034 are waived | m011 removes a check that the syndrome check stage repeats, and m034 turns off a router assertion that reads only decoder outputs. Both equivalences are argued in `dv/mutants/waivers.txt`, not proved with eqy. m036 is proved equivalent by eqy in every mutant run |
 | Corrected-bit counters at the top level are compared with the model only at snapshots in quiet stretches | Increments that land in the cycle of a snapshot or clear cannot be aimed at from the ports |
 | Counter saturation and `CNT_SATURATED` are not reached at the top level | Traffic cannot reach 2^32 in a test, so the register file's unit test reaches them |
