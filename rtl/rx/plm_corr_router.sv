@@ -760,16 +760,15 @@ module plm_corr_router
   // order, so only those after the first mark-many can lift it above the mark, and each such
   // entry keeps it there for at most one service interval, 2 cycles in a store bank and 3 in a
   // window bank, and the hold follows two cycles later. The entries counted are the fill at the
-  // end of the cycle two before the decision, taken as the lowest level mark of the fullest
-  // bank, the entries of the two emits since, each weighed at the most its step sends to one
-  // bank, and the group's own steps before its last. The fill never exceeds the FIFO depth.
+  // end of the cycle two before the decision, taken as the lowest level mark that every bank is
+  // at or below, the entries of the two emits since, each weighed at the most its step sends to
+  // one bank, and the group's own steps before its last. The fill never exceeds the FIFO depth.
   localparam int unsigned CycleW = $clog2(PLM_WORDS + 1);
   localparam int unsigned ScatterLimit = PLM_WORDS - 3;
   localparam int unsigned SettleLimit = PLM_WORDS - 1 - PLM_CUT_MARGIN;
   localparam int unsigned StoreMark = PLM_UPD_FIFO_DEPTH - PLM_STORE_ROOM_MARK;
   localparam int unsigned FlipMark = PLM_FLIP_FIFO_DEPTH - PLM_ROOM_MARK;
   localparam logic [CycleW-1:0] CycleMax = '1;
-  localparam logic [PLM_PAIR_SLOT_W:0] DepartingStep = 2;
 
   function automatic int unsigned hold_bound(int unsigned held, int unsigned mark,
                                              int unsigned service);
@@ -892,7 +891,7 @@ module plm_corr_router
       scatter_fits_q <= scatter_fits_d;
       store_fits_q <= store_fits_d;
       flip_fits_q <= flip_fits_d;
-      if (boundary_i) departing_q <= pair_slot_add(forming_pair_i, DepartingStep);
+      if (boundary_i) departing_q <= pair_slot_add(forming_pair_i, PLM_DEPARTING_STEP);
       cut_q <= !boundary_i && (cut_q || drop);
     end
   end

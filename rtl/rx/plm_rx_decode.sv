@@ -259,12 +259,9 @@ module plm_rx_decode
   `PLM_ASSERT(LoopEmptyAtBoundary, clk_i, rst_ni, boundary_i |-> inflight_q == '0)
 
 `ifndef SYNTHESIS
-  localparam logic [PLM_PAIR_SLOT_W:0] DrainingStep = 1;
-  localparam logic [PLM_PAIR_SLOT_W:0] DepartingStep = 2;
-
   `PLM_ASSERT(SummarizedSettledAtBoundary, clk_i, rst_ni,
-              boundary_i |-> u_store.slot_idle[pair_slot_add(forming_pair_i, DrainingStep
-              )] && u_store.slot_idle[pair_slot_add(forming_pair_i, DepartingStep)])
+              boundary_i |-> u_store.slot_idle[pair_slot_add(forming_pair_i, PLM_DRAINING_STEP
+              )] && u_store.slot_idle[pair_slot_add(forming_pair_i, PLM_DEPARTING_STEP)])
 `endif
 
 endmodule

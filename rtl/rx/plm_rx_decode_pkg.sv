@@ -172,6 +172,10 @@ package plm_rx_decode_pkg;
     plm_store_codeword = {row, bank ^ PLM_BANK_W'(row)};
   endfunction
 
+  // Ring steps from the forming pair to the draining and departing pairs
+  localparam logic [PLM_PAIR_SLOT_W:0] PLM_DRAINING_STEP = 1;
+  localparam logic [PLM_PAIR_SLOT_W:0] PLM_DEPARTING_STEP = 2;
+
   // Step around the pair ring by up to a full turn
   function automatic plm_pair_slot_t pair_slot_add(plm_pair_slot_t slot,
                                                    logic [PLM_PAIR_SLOT_W:0] offset);

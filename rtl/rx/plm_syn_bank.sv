@@ -48,8 +48,6 @@ module plm_syn_bank
   localparam int unsigned PendingMax = Depth + 4;
   localparam int unsigned CountW = $clog2(PendingMax + 1);
   localparam int unsigned IncrementW = $clog2(Writes + 3);
-  localparam logic [PLM_PAIR_SLOT_W:0] DrainingStep = 1;
-  localparam logic [PLM_PAIR_SLOT_W:0] DepartingStep = 2;
 
   typedef logic [RamAddrW-1:0] ram_addr_t;
   typedef logic [PointerW-1:0] pointer_t;
@@ -444,8 +442,8 @@ module plm_syn_bank
       departing_slot_q <= '0;
       draining_slot_q  <= '0;
     end else if (clear_i) begin
-      departing_slot_q <= pair_slot_add(clear_slot_i, DepartingStep);
-      draining_slot_q  <= pair_slot_add(clear_slot_i, DrainingStep);
+      departing_slot_q <= pair_slot_add(clear_slot_i, PLM_DEPARTING_STEP);
+      draining_slot_q  <= pair_slot_add(clear_slot_i, PLM_DRAINING_STEP);
     end
   end
 

@@ -40,8 +40,6 @@ module plm_syn_store
   localparam int unsigned Partials = Banks / SumBanks;
   localparam int unsigned PartialW = $clog2(SumBanks * Rows + 1);
   localparam int unsigned TotalW = $clog2(PLM_N + 1);
-  localparam logic [PLM_PAIR_SLOT_W:0] DrainingStep = 1;
-  localparam logic [PLM_PAIR_SLOT_W:0] DepartingStep = 2;
 
   typedef logic [PLM_BANK_W-1:0] bank_t;
   typedef logic [PLM_ROW_W-1:0] codeword_t;
@@ -148,8 +146,8 @@ module plm_syn_store
       departing_slot_q <= '0;
       draining_slot_q  <= '0;
     end else if (boundary_i) begin
-      departing_slot_q <= pair_slot_add(forming_pair_i, DepartingStep);
-      draining_slot_q  <= pair_slot_add(forming_pair_i, DrainingStep);
+      departing_slot_q <= pair_slot_add(forming_pair_i, PLM_DEPARTING_STEP);
+      draining_slot_q  <= pair_slot_add(forming_pair_i, PLM_DRAINING_STEP);
     end
   end
 
