@@ -115,42 +115,15 @@ if {$unit in {plm_syn_bank plm_syn_store}} {
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.9 [all_outputs]
 
-# Exclude the asynchronous assertion of the chip reset
-# rst_ni falls at any time relative to clk_i and stays low for several cycles, so no edge
-# captures a path through a clear pin that starts at its fall. Its release is covered by the
-# recovery and removal checks. In the register file and the top level the port is that reset.
-# The library also gives the set pin an arc to QN on its rising edge, which leaves the flop
-# unchanged when its clear pin is tied off, so the release is excluded from those arcs too.
-set reset_port [get_ports rst_ni]
-set register_outputs [all_registers -output_pins]
-
-if {$unit in {plm_regfile plm_fec_top}} {
-  set_false_path -from $reset_port -through $register_outputs
-} else {
-  # Exclude the release from the clear arcs
-  # In every other unit rst_ni is the reset of one direction, which CTRL can assert and
-  # release at a clock edge. The release is covered by the recovery and removal checks.
-  set_false_path -rise_from $reset_port -through $register_outputs
-
-  # Exclude clear paths into flops held in clear
-  # A path through a clear pin that ends at a flop with a clear or preset pin of its own is
-  # false, because that flop is still held in clear at the capturing edge. Paths to outputs
-  # and to flops without a reset stay timed.
-  # Leave out the clear and preset pins, which all_registers also counts as data pins.
-  set cleared_flops [dict create]
-  set async_pins [dict create]
-  foreach pin [all_registers -async_pins] {
-    dict set cleared_flops [get_full_name [get_cells -of_objects $pin]] 1
-    dict set async_pins [get_full_name $pin] 1
-  }
-  set cleared_data_pins {}
-  foreach pin [all_registers -data_pins] {
-    if {[dict exists $cleared_flops [get_full_name [get_cells -of_objects $pin]]] &&
-        ![dict exists $async_pins [get_full_name $pin]]} {
-      lappend cleared_data_pins $pin
-    }
-  }
-  if {[llength $cleared_data_pins] > 0} {
-    set_false_path -fall_from $reset_port -to $cleared_data_pins
-  }
-}
+# Exclude the paths through the clear pins
+# The chip reset falls at any time relative to clk_i and stays low for several cycles, so no
+# edge captures a path that starts at its fall. A soft reset is asserted by a CTRL write at an
+# edge c and held for at least two edges, because the write that releases it is a second APB
+# access. The register file masks the inputs of that direction and the top level gates its
+# three port enables from the CTRL flop, so no flop outside the direction samples the clear at
+# c + 1. Flops of the direction with a clear stay held, and those without one hold data that is
+# written again before it is used. The release of either reset is covered by the recovery and
+# removal checks, and its fall runs through the same buffer tree. The set pin's rising arc to
+# QN leaves a flop with a tied clear unchanged. The rule is written by pin, not by port, so
+# it also covers a soft reset tree that starts at a CTRL flop inside an assembled unit.
+set_false_path -through [all_registers -async_pins] -through [all_registers -output_pins]
