@@ -356,6 +356,13 @@ module tb_plm_rx_core;
   int unsigned good_words = 0;
   int unsigned bad_blocks = 0;
   int unsigned bad_after_sync = 0;
+  bit block_marked = 1'b0;
+  int unsigned block_first = 0;
+  int unsigned block_bits = 0;
+  int unsigned block_wrong_words = 0;
+  int unsigned failed_blocks = 0;
+  longint failed_bits = 0;
+  string failed_list = "";
   longint latency_min = 64'h7FFF_FFFF_FFFF;
   longint latency_max = 0;
   bit in_reset = 1'b0;
@@ -375,21 +382,64 @@ module tb_plm_rx_core;
     return 1'b0;
   endfunction
 
-  function automatic void check_word(word_t data, bit user, bit last);
+  // Time a word of an unmarked block by its slot
+  function automatic void time_word(int unsigned slot);
     longint latency;
+    latency = edge_count - rx_word_edge[last_bit_word(frame, slot)];
+    timed_word.push_back(last_bit_word(frame, slot));
+    timed_edge.push_back(edge_count);
+    if (verbose) begin
+      $display("edge %0d: frame %0d slot %0d from line word %0d, latency %0d", edge_count, frame,
+               slot, last_bit_word(frame, slot), latency);
+    end
+    if (latency < latency_min) latency_min = latency;
+    if (latency > latency_max) latency_max = latency;
+  endfunction
+
+  // Place a block that is delivered as it stands in the sent stream
+  function automatic void start_frame();
+    if (!find_frame(expect_index, frame)) begin
+      fail($sformatf("block starting with word %0d does not start a frame", expect_index));
+    end
+    if (int'(frame) <= last_frame) fail($sformatf("frame %0d delivered again", frame));
+    last_frame = int'(frame);
+    block_first = expect_index;
+  endfunction
+
+  function automatic void check_word(word_t data, bit user, bit last);
     int unsigned slot;
     if (block_words == 0) begin
       block_bad = user;
+      // Blocks flagged before the stream is found, or on a line that slips or loses lock, are
+      // taken as marked. Any other flagged block is delivered as it stands.
+      block_marked = user && (!synced || resync);
+      block_bits = 0;
+      block_wrong_words = 0;
       if (user) begin
         bad_blocks++;
         if (synced) bad_after_sync++;
       end
+      if (user && !block_marked) start_frame();
     end else if (user != block_bad) begin
       fail("tuser changes within a block");
     end
 
-    if (user) begin
-      if (data != '0) fail("flagged word is not zero");
+    if (block_marked) begin
+      if (data != '0) fail("word of a marked block is not zero");
+    end else if (user) begin
+      // Count the differing bits of the payload slots, and pass over fill slots of a block
+      // whose count was not trusted
+      slot = block_words;
+      if (slot < frame_words[frame]) begin
+        if (expect_index >= sent.size()) begin
+          fail($sformatf("word %0d was never sent", expect_index));
+        end else if (data != sent[expect_index]) begin
+          block_bits += $countones(data ^ sent[expect_index]);
+          block_wrong_words++;
+        end
+        expect_index++;
+      end
+      time_word(slot);
     end else begin
       if (!synced) begin
         if (!sent_index.exists(data)) begin
@@ -400,35 +450,34 @@ module tb_plm_rx_core;
         synced = 1'b1;
         $display("edge %0d: first good word is client word %0d", edge_count, expect_index);
       end
-      if (block_words == 0) begin
-        if (!find_frame(expect_index, frame)) begin
-          fail($sformatf("block starting with word %0d does not start a frame", expect_index));
-        end
-        if (int'(frame) <= last_frame) fail($sformatf("frame %0d delivered again", frame));
-        last_frame = int'(frame);
-      end
+      if (block_words == 0) start_frame();
       if (expect_index >= sent.size() || data != sent[expect_index]) begin
         fail($sformatf("word %0d differs from the sent word", expect_index));
       end
-
       slot = expect_index - int'(frame_first[frame]);
-      latency = edge_count - rx_word_edge[last_bit_word(frame, slot)];
-      timed_word.push_back(last_bit_word(frame, slot));
-      timed_edge.push_back(edge_count);
-      if (verbose) begin
-        $display("edge %0d: frame %0d slot %0d from line word %0d, latency %0d", edge_count, frame,
-                 slot, last_bit_word(frame, slot), latency);
-      end
-      if (latency < latency_min) latency_min = latency;
-      if (latency > latency_max) latency_max = latency;
+      time_word(slot);
       expect_index++;
       good_words++;
     end
 
     block_words++;
     if (last) begin
-      if (user && block_words != slots) begin
-        fail($sformatf("flagged block has %0d words, expected %0d", block_words, slots));
+      if (block_marked && block_words != slots) begin
+        fail($sformatf("marked block has %0d words, expected %0d", block_words, slots));
+      end
+      if (user && !block_marked) begin
+        // A block without a trustworthy count is delivered with all its slots
+        if (block_words != frame_words[frame] && block_words != slots) begin
+          fail($sformatf("flagged block of frame %0d has %0d words, expected %0d or %0d", frame,
+                         block_words, frame_words[frame], slots));
+        end
+        expect_index = block_first + frame_words[frame];
+        failed_blocks++;
+        failed_bits += block_bits;
+        failed_list = {failed_list, $sformatf(" %0d", frame)};
+        $display("edge %0d: frame %0d flagged after start-up, %0d words of %0d, %0d bits differ in %0d words",
+                 edge_count, frame, block_words, frame_words[frame], block_bits,
+                 block_wrong_words);
       end
       if (!user && block_words != frame_words[frame]) begin
         fail(
@@ -437,9 +486,10 @@ module tb_plm_rx_core;
             ));
       end
       if (!user) good_blocks++;
-      block_list = {block_list, user ? " x" : $sformatf(" %0d", frame)};
-      // Flagged blocks after a slip or loss stand for frames whose words are lost
-      if (user && resync) synced = 1'b0;
+      block_list = {block_list, block_marked ? " x" : user ? $sformatf(" x%0d", frame) :
+                                                           $sformatf(" %0d", frame)};
+      // Marked blocks after a slip or loss stand for frames whose words are lost
+      if (block_marked && resync) synced = 1'b0;
       block_words = 0;
     end
   endfunction
@@ -779,12 +829,18 @@ module tb_plm_rx_core;
 
     $display("%0d good blocks, %0d flagged blocks (%0d after the first good word), %0d good words",
              good_blocks, bad_blocks, bad_after_sync, good_words);
-    $display("delivered blocks (x flagged):%s", block_list);
+    $display("delivered blocks (x marked, x and frame flagged as it stands):%s", block_list);
     $display("latency %0d to %0d cycles from the line word with the last payload bit", latency_min,
              latency_max);
+    $display("failed blocks after start-up: %0d, frames%s, %0d payload bits differ in them",
+             failed_blocks, (failed_blocks == 0) ? " none" : failed_list, failed_bits);
     if (good_blocks < 3) fail("fewer than 3 good blocks delivered");
-    if (bad_blocks != flagged)
-      fail($sformatf("%0d flagged blocks, expected %0d", bad_blocks, flagged));
+    if (bad_blocks - failed_blocks != flagged)
+      fail($sformatf("%0d marked blocks, expected %0d", bad_blocks - failed_blocks, flagged));
+    if (failed_blocks != 0) begin
+      fail($sformatf("%0d blocks failed after start-up, where the residual-error target allows none in 400 consecutive blocks",
+                     failed_blocks));
+    end
     fit_latency();
     // Gaps stretch the latency in cycles, so it is constant on a continuous line only
     if (line_idle == 0 && latency_max > LATENCY_LIMIT) fail("latency above 3375 cycles");
