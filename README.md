@@ -218,7 +218,7 @@ is flagged after start-up or any payload word or count differs.
 | Code and rate | Run | Seeds | Blocks with errors | Failed blocks | Block error rate | 400 blocks clean | Target (none over 400 blocks) |
 |---|---|---|---|---|---|---|---|
 | T3, 2.0e-3 | model | 31, 32, 33 | 105,000 | 34, every one flagged, none with a wrong payload bit | 3.2e-4 (1 in 3,090) | with probability 0.88 | missed |
-| T3, 2.0e-3 | RTL | 21, 101 to 123 | 9,624 | 1 (seed 108, a flagged block near frame 386) | 1.0e-4 | 23 of 24 runs | missed |
+| T3, 2.0e-3 | RTL | 21, 101 to 123 | 9,624 | 1 (seed 108, frame 386 flagged with every payload bit correct) | 1.0e-4 | 23 of 24 runs | missed |
 | T4, 3.0e-3 | model | 41, 42 | 40,000 | 0 | below 7.5e-5 (95 % bound) | with probability 0.97 or more | met in these blocks |
 | T4, 3.0e-3 | RTL | 22, 201 to 207 | 3,208 | 0 | below 9.3e-4 (95 % bound) | 8 of 8 runs | met in these runs |
 
@@ -313,14 +313,14 @@ layout.
 
 | Item | Reason |
 |---|---|
-| T3 at 2.0e-3 misses the residual-error target (`rx_long_t3_seed108` in `dv/lists/known_failures.txt`) | The model flags about one block in 3,100 after start-up (34 in 105,000), so about one run of 400 consecutive blocks in eight has a flagged block. The RTL flagged one block in 24 runs of 401 blocks. Every block that the model flagged had its own bits correct at delivery, and those whose reasons were recorded were flagged because the syndrome of their newer pair was still nonzero when delivery started. The testbench then stops on its check that flagged words are zero, which the specification asks of marked blocks only. No block was delivered unflagged with a wrong payload bit. See [Residual block error rate](#residual-block-error-rate) |
+| T3 at 2.0e-3 misses the residual-error target (`rx_long_t3_seed108` in `dv/lists/known_failures.txt`) | The model flags about one block in 3,100 after start-up (34 in 105,000), so about one run of 400 consecutive blocks in eight has a flagged block. The RTL flagged one block in 24 runs of 401 blocks. Every block that the model flagged had its own bits correct at delivery, and those whose reasons were recorded were flagged because the syndrome of their newer pair was still nonzero when delivery started. In the RTL run of seed 108 the block of frame 386 was flagged with all 421 words correct, and `RX_CNT_FAILED_CW` counted one codeword. No block was delivered unflagged with a wrong payload bit. See [Residual block error rate](#residual-block-error-rate) |
 | Dense corrections aimed at one store bank skip groups (`rx_decode_dense_skip`, `_eight`, `_two_banks`, `_split` and the five `rx_decode_deadline_*` cases, all in `dv/lists/known_failures.txt`) | A dense group corrects t bits in each of its eight codewords, all crossing into the 15 codewords that one store bank holds, so it sends 15 updates to that bank, or 30 when half of the bits lie in the column part. The router admits a group only while its work can settle before the next boundary, and drops the rest of the pass once one group does not fit, so these cases skip 7 to 349 groups where the tests allow none. No pass is late, and every pass equals the model run over the groups it applied. The previous store, whose merging pool of 32 entries a bank missed 450 MHz, took the first of these cases without a skip (`doc/design_review.rst`, rows D6 and D7). Random errors at the target rates and a noisy line lane skip no group, because the store interleave spreads a line lane over 15 banks. The top-level tests with t errors in every column (`rx_dense_cols_*`) skip groups and pass by their own rules |
 | The router's admission bound rests on service intervals that are not proved | The bound takes a store bank to apply a queued update at least every 2 cycles and a window-memory bank a flip every 3. Only the simulation assertions `ScatterBeforeBoundary` and `SummarizedSettledAtBoundary` check that admitted groups settle in time. The proof harnesses let the router cut in any cycle but do not prove the bound. The bound is cautious for groups of the three oldest pairs, so dense errors there cut a pass early. The review of the bound (`doc/design_review.rst`, row A5) found that updates left by the previous pair can be served less often than every 2 cycles over short stretches, because they share the macro of the pair being issued. An interval of 3 or 4 cycles made `rx_decode_directed` skip groups, so the bound keeps 2 and no test has shown a late group |
 | A router drop in the boundary cycle would not carry the cut into the next pass | Only the issue deadline, which stops issue well before the boundary, keeps groups of an old pass from reaching the router in that cycle. No test aims at it |
 | Soft-reset paths through the clear pins are not signed off | The clear and preset arcs are on in every flow stage. After synthesis the paths from a direction's `rst_ni` through a clear pin fail by 0.4 to 26 ns in the units, because the reset net is not yet buffered (`syn/README.rst`, Reset paths). No layout has run with the arcs on, and the assemblies, which hold the soft-reset tree from the `CTRL` flops, were not run with them. The first cycle of a soft reset no longer depends on the clear: the register file masks the inputs of that direction and the top gates the three port enables, both from the `CTRL` flops |
 | Four units are not timed with the one-cycle port budget | `plm_syndrome_engine`, `plm_stair_encoder`, `plm_rx_core` and `plm_fec_top` were not synthesized with the current constraints (`syn/README.rst`, Results). Every other unit meets setup at WC with them, the router by 68.1 ps and the decode loop by 6.7 ps before layout, on paths into the router's admission registers |
 | `RX_STATUS` code and frame count change a few words apart | The code field takes the new code one valid word after the frame decision and the frame count changes at the block start, 2 to 4 valid words later, so a read in between shows the new code with the previous block's count. No test reads in that window |
-| The long-run testbench requires every flagged word to be zero | The specification delivers a flagged block that is not marked as it stands. The testbench of `make test-long` stops at the first flagged block after start-up, which is already a failed block for the residual-error count, so `rx_long_t3_seed108` stops there |
+| The receive-core testbench tells a marked block by where it falls in the run | A flagged block that comes before the first good word after the start or a receive reset, or in a test that slips or loses lock, is taken as marked and its words must be zero. Any other flagged block is taken as delivered as it stands, compared with the sent words for a count of differing bits, and counted as a failed block. A block flagged by its syndromes in a test that slips or loses lock would therefore fail the zero check, and an untrusted count cannot be told from a count of all slots |
 | Reset guards of the assertions reach back at most 15 edges | `PLM_RESET_HELD` counts the edges since a reset in a 4-bit counter, so a check that needed more than 15 would never run. The deepest guard is 5 edges. A reset pulse that falls and rises between two edges is not driven by any test, and the testbench APB master is not reset |
 | Hold slack before placement is negative on register to output paths | Every unit shows about -91 to -93 ps at BC after synthesis on a path from a flop to an output, because the ports are timed against `clk_block` with its 130 ps latency while the unit's own clock is still ideal. The clock tree adds the unit's insertion delay. `plm_corr_router` also has -1.6 ps from a flop to the write data of its input FIFO macros, hidden behind that figure. The router has not been laid out, so its hold repair has not been run |
 | No unit is laid out with the current RTL and constraints | `make pnr` takes one unit at a time through the stock flow to detailed route. `plm_syn_bank` and `plm_regfile` passed (table above) before the soft-reset masks, the clear arcs and the one-cycle port budget, so their layouts are out of date. `plm_rx_ctrl`, `plm_sched`, `plm_wm_bank` and `plm_deframer` have not been run, because a run took up to 139 minutes on the shared machine. `plm_tx_framer` and `plm_bch_dec` would need more memory than one run may use beside other work, and the units past 40,000 cells and the assemblies are laid out by no run (`syn/README.rst`, Units not laid out). Without every unit routed, the block does not pass the sign-off of `make pnr` |
