@@ -77,7 +77,6 @@ module plm_rx_core
       .rst_ni        (rst_ni),
       .info_i        (info),
       .locked_i      (locked),
-      .code_i        (code),
       .switch_seen_i (switch_seen),
       .lock_change_i (lock_change),
       .slip_i        (slip),
@@ -226,9 +225,9 @@ module plm_rx_core
       .router_extra_o     (router_extra)
   );
 
-  // The pass status and router statistics are read by testbenches only
+  // The pass status, router statistics and schedule code are read by testbenches only
   logic unused_status;
-  assign unused_status = ^{pass_busy, router_hold, router_extra};
+  assign unused_status = ^{pass_busy, router_hold, router_extra, code};
 
   // Hold the window
   logic [PLM_RX_READ_LANES-1:0] read_request;

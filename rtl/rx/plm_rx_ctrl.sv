@@ -10,7 +10,6 @@ module plm_rx_ctrl
     input  logic                                rst_ni,
     input  plm_rx_info_t                        info_i,
     input  logic                                locked_i,
-    input  plm_code_e                           code_i,
     input  logic                                switch_seen_i,
     input  logic                                lock_change_i,
     input  logic                                slip_i,
@@ -148,10 +147,13 @@ module plm_rx_ctrl
       if (disagree_i) disagree_seen_q <= 1'b1;
 
       stat_q.locked <= locked_i;
-      stat_q.code <= code_i;
       stat_q.switch_seen <= switch_seen_i;
       stat_q.code_disagree <= disagree_seen_q || disagree_i;
-      if (start) stat_q.frame_count <= info_i.frame_count;
+      // Load the code with the count, so that no read pairs the code and count of two blocks
+      if (start) begin
+        stat_q.code <= info_i.code;
+        stat_q.frame_count <= info_i.frame_count;
+      end
       stat_q.block_start <= start;
       stat_q.lock_change <= lock_change_i;
       stat_q.slip <= slip_i;
@@ -175,5 +177,12 @@ module plm_rx_ctrl
                                                                           blocks_q))
   `PLM_ASSERT_INIT(RingsMatchWindow,
                    PLM_BLOCK_SLOTS == PLM_WIN_PAIRS + 3 && PLM_PAIR_SLOTS == PLM_WIN_PAIRS + 3)
+
+  // Check that the block fields of the status change only at a block start
+  `PLM_RESET_AGE(reset_age_q, clk_i, rst_ni)
+
+  `PLM_ASSERT(BlockStatusAtStart, clk_i, rst_ni, `PLM_RESET_HELD(reset_age_q, 1)
+                                                 && !stat_q.block_start |-> $stable(stat_q.code)
+                                                 && $stable(stat_q.frame_count))
 
 endmodule

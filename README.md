@@ -319,7 +319,6 @@ layout.
 | A router drop in the boundary cycle would not carry the cut into the next pass | Only the issue deadline, which stops issue well before the boundary, keeps groups of an old pass from reaching the router in that cycle. No test aims at it |
 | Soft-reset paths through the clear pins are not signed off | The clear and preset arcs are on in every flow stage. After synthesis the paths from a direction's `rst_ni` through a clear pin fail by 0.4 to 26 ns in the units, because the reset net is not yet buffered (`syn/README.rst`, Reset paths). No layout has run with the arcs on, and the assemblies, which hold the soft-reset tree from the `CTRL` flops, were not run with them. The first cycle of a soft reset no longer depends on the clear: the register file masks the inputs of that direction and the top gates the three port enables, both from the `CTRL` flops |
 | Four units are not timed with the one-cycle port budget | `plm_syndrome_engine`, `plm_stair_encoder`, `plm_rx_core` and `plm_fec_top` were not synthesized with the current constraints (`syn/README.rst`, Results). Every other unit meets setup at WC with them, the router by 68.1 ps and the decode loop by 6.7 ps before layout, on paths into the router's admission registers |
-| `RX_STATUS` code and frame count change a few words apart | The code field takes the new code one valid word after the frame decision and the frame count changes at the block start, 2 to 4 valid words later, so a read in between shows the new code with the previous block's count. No test reads in that window |
 | The receive-core testbench tells a marked block by where it falls in the run | A flagged block that comes before the first good word after the start or a receive reset, or in a test that slips or loses lock, is taken as marked and its words must be zero. Any other flagged block is taken as delivered as it stands, compared with the sent words for a count of differing bits, and counted as a failed block. A block flagged by its syndromes in a test that slips or loses lock would therefore fail the zero check, and an untrusted count cannot be told from a count of all slots |
 | Reset guards of the assertions reach back at most 15 edges | `PLM_RESET_HELD` counts the edges since a reset in a 4-bit counter, so a check that needed more than 15 would never run. The deepest guard is 5 edges. A reset pulse that falls and rises between two edges is not driven by any test, and the testbench APB master is not reset |
 | Hold slack before placement is negative on register to output paths | Every unit shows about -91 to -93 ps at BC after synthesis on a path from a flop to an output, because the ports are timed against `clk_block` with its 130 ps latency while the unit's own clock is still ideal. The clock tree adds the unit's insertion delay. `plm_corr_router` also has -1.6 ps from a flop to the write data of its input FIFO macros, hidden behind that figure. The router has not been laid out, so its hold repair has not been run |
