@@ -831,10 +831,11 @@ allow gets ``PSLVERR`` and changes nothing.
 pending and 0 otherwise, so it can read 1024 between an accepted write and its
 commit. ``TX_STATUS`` next code is the armed code while a switch is pending and
 the current code otherwise. ``TX_STATUS.refused`` is the same sticky bit as
-``IRQ_STATUS.TX_REFUSED``. ``RX_STATUS`` code and frame count are those of the
-latest block taken. ``RX_STATUS.switch_seen`` is high while the
-receive schedule holds an announced switch, and ``code_disagree`` mirrors
-``IRQ_STATUS.RX_CODE_DISAGREE``.
+``IRQ_STATUS.TX_REFUSED``. ``RX_STATUS`` code and frame count both take the
+values of a block at the second edge after the one that samples valid line word
+``w + 10``, where valid line word ``w`` carries the block's first bit.
+``RX_STATUS.switch_seen`` is high while the receive schedule holds an announced
+switch, and ``code_disagree`` mirrors ``IRQ_STATUS.RX_CODE_DISAGREE``.
 
 A write to ``RX_PASSES`` is stored at once, read back at once, and takes effect
 at the next receive block boundary. ``RX_STATUS`` shows the value in effect.
