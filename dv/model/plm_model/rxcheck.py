@@ -1,5 +1,6 @@
 # Receive trace check
 
+from bisect import bisect_right
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -208,10 +209,10 @@ class RxCheck:
         for edge, value in epoch.reads:
             if not value & STATUS_LOCKED:
                 continue
-            seen = [period for period, boundary in enumerate(boundaries) if boundary <= edge - 1]
-            if not seen or seen[-1] < 1 or seen[-1] >= len(periods) - 1:
+            latest = bisect_right(boundaries, edge - 1) - 1
+            if latest < 1 or latest >= len(periods) - 1:
                 continue
-            if (value >> STATUS_PASSES_LSB) & PASSES_MASK != periods[seen[-1]]:
+            if (value >> STATUS_PASSES_LSB) & PASSES_MASK != periods[latest]:
                 return False
         return True
 
