@@ -604,6 +604,57 @@ task automatic test_ctrl_loss_mid_pass(plm_code_e code, real ber);
   link_check_read("RX_STATUS.locked at the end", PLM_REG_RX_STATUS, 32'h1, 32'h1);
 endtask
 
+// Read RX_STATUS back to back until the given edge. One idle cycle in the middle of every
+// transmitted frame moves the reads to the other parity, so that over two block starts the
+// reads land in every cycle after a start.
+task automatic status_reads_until(longint end_edge);
+  longint pause_edge;
+  int unsigned reads = 0;
+  longint first = longint'(edge_count);
+  pause_edge = commit_edge(frame_at(longint'(edge_count))) + COMMIT_LEAD + FRAME_EDGES / 2;
+  while (longint'(edge_count) + 3 < end_edge) begin
+    if (longint'(edge_count) >= pause_edge) begin
+      @(posedge clk);
+      pause_edge += FRAME_EDGES;
+    end
+    read_only(PLM_REG_RX_STATUS);
+    reads++;
+  end
+  $display("[%0d] %0d RX_STATUS reads back to back from edge %0d", last_done, reads, first);
+  wait_edge(end_edge);
+endtask
+
+// RX_STATUS read back to back over block starts in T3, across a switch to T4, in T4 and across
+// the switch back
+task automatic test_ctrl_rx_status_blocks();
+  longint last_frame = 50;
+  longint first_target;
+  longint second_target;
+  link_limit(last_frame, 0);
+  link_shift = longint'(random_below(random_state, PLM_W));
+  link_start_offset = int'(link_shift);
+  link_start(PLM_CODE_T3, link_start_offset, 0.0, 1'b1);
+  u_trace.metadata("ctrl_rx_status_blocks", "1");
+  $display("[%0d] line offset %0d bits", edge_count, link_start_offset);
+
+  // Read from before lock through T3, arming the switch to T4 away from a block start
+  status_reads_until(commit_edge(4) + random_offset(100, 300));
+  link_arm(PLM_CODE_T4, SWITCH_MIN + random_offset(0, 3), first_target);
+  status_reads_until(commit_edge(12));
+  link_run(commit_edge(first_target - 4), 1'b1);
+
+  // Cross the switch and stay in T4, arming the switch back on the way
+  status_reads_until(commit_edge(first_target + 1) + random_offset(100, 300));
+  link_arm(PLM_CODE_T3, SWITCH_MIN, second_target);
+  if (second_target + 6 > last_frame) fail($sformatf("switch target %0d is too late", second_target));
+  status_reads_until(commit_edge(first_target + 10));
+  link_run(commit_edge(second_target - 3), 1'b1);
+
+  // Cross the switch back to T3
+  status_reads_until(commit_edge(second_target + 4));
+  link_run(frame_end_edge(second_target + 6), 1'b1);
+endtask
+
 // Run the named control test, found stays low for other names
 task automatic run_ctrl_test(string name, output bit found);
   found = 1'b1;
@@ -623,6 +674,7 @@ task automatic run_ctrl_test(string name, output bit found);
     "ctrl_slip_mid_pass_t4": test_ctrl_slip_mid_pass(PLM_CODE_T4, 3.0e-3);
     "ctrl_loss_mid_pass_t3": test_ctrl_loss_mid_pass(PLM_CODE_T3, 2.0e-3);
     "ctrl_loss_mid_pass_t4": test_ctrl_loss_mid_pass(PLM_CODE_T4, 3.0e-3);
+    "ctrl_rx_status_blocks": test_ctrl_rx_status_blocks();
     default: found = 1'b0;
   endcase
 endtask

@@ -44,8 +44,11 @@ IRQ_RX_CODE_DISAGREE = 5
 IRQ_RX_BAD_BLOCK = 6
 IRQ_CNT_SATURATED = 7
 STATUS_LOCKED = 0
+STATUS_CODE = 1
 STATUS_SWITCH_SEEN = 2
 STATUS_DISAGREE = 3
+STATUS_PASSES_LSB = 4
+STATUS_COUNT_LSB = 16
 
 # Periods around a snapshot in which the receiver may be, given the words it has taken.
 # Delivery runs up to 7.5 periods behind the line, and the boundary may lead the first word
@@ -57,6 +60,18 @@ PERIODS_AHEAD = 1
 # word that shows the same event
 EVENT_SLACK = 2
 DELIVERY_SLACK = 16
+
+# RX_STATUS reads that land up to this many edges after the line word of a block start are
+# counted as near it. Reads closer than RUN_GAP_EDGES form one run of back-to-back reads, which
+# an arming write may interrupt.
+NEAR_START_EDGES = 16
+RUN_GAP_EDGES = 16
+
+# A block period is at least 449 valid words, so two reads closer than that cannot skip a block
+PERIOD_MIN_EDGES = 449
+
+# Mismatched RX_STATUS reads reported one by one before the summary
+STATUS_REPORTS = 4
 
 
 def block_period(result, bits):
@@ -160,6 +175,7 @@ class CtrlCheck:
         self.check_injections()
         self.check_end_to_end()
         self.check_interrupts()
+        self.check_status_blocks()
         return self.failures
 
     # Receive epochs and their model results
@@ -600,3 +616,133 @@ class CtrlCheck:
         counts = {bit: len(bit_windows) for bit, bit_windows in windows.items()}
         self.log(f"check_ctrl: {len(irq_reads)} IRQ_STATUS reads, irq_o checked after {irq_checked}, "
                  f"event windows by source {counts}, sources seen set {seen_set:02x}")
+
+    # RX_STATUS code and frame count against the blocks the model takes
+
+    def check_status_blocks(self):
+        if self.trace.meta.get("ctrl_rx_status_blocks") != "1":
+            return
+        reads = [(record.edge, int(record.fields[1], 16)) for record in self.trace.records
+                 if record.kind == "R" and record.fields[2] == "0"
+                 and int(record.fields[0], 16) & ~0x3 == REG_RX_STATUS]
+        compared = 0
+        for number, epoch in enumerate(self.epochs):
+            inside = [(edge, value) for edge, value in reads if epoch.start <= edge - 1 <= epoch.end]
+            if inside:
+                compared += self.status_epoch(number, epoch, inside)
+        if not compared:
+            self.fail("no RX_STATUS read could be compared with the blocks of the model")
+
+    def status_epoch(self, number, epoch, reads):
+        """Match every read to the latest block or the one before it, and return the reads matched."""
+        label = f"receive epoch {number}"
+        framing = getattr(epoch.result, "framing", None)
+        if framing is None or not framing.takes():
+            self.fail(f"{label}: the model takes no block, so RX_STATUS cannot be compared")
+            return 0
+        if any(text.startswith("loss") for _, text in framing.events):
+            self.fail(f"{label}: the model declares a loss of lock, which the RX_STATUS block check does not follow")
+            return 0
+        takes = framing.takes()
+        starts = [epoch.word_edge(take.start // frame.W) for take in takes]
+
+        def fields_of(index):
+            if index < 0:
+                return 0, 0
+            return takes[index].code, takes[index].frame_count
+
+        def name(index):
+            if index < 0:
+                return "the reset value (no block taken)"
+            take = takes[index]
+            return (f"block {index} (T{3 + take.code}, frame {take.frame_count}, start word at edge "
+                    f"{starts[index]})")
+
+        # Match each read, moving forward block by block
+        mixed = []
+        previous = None
+        for edge, value in reads:
+            locked = value >> STATUS_LOCKED & 1
+            seen = (value >> STATUS_CODE & 1, value >> STATUS_COUNT_LSB)
+            passes = value >> STATUS_PASSES_LSB & PASSES_MASK
+            latest = bisect_right(starts, edge - 1) - 1
+            allowed = [index for index in (latest, latest - 1) if index >= -1]
+            matches = [index for index in allowed if fields_of(index) == seen]
+            if previous is not None:
+                matches = [index for index in matches if index >= previous[1]] or matches
+            if not matches:
+                mixed.append((edge, value, seen, allowed))
+                continue
+            index = matches[0]
+            if locked != (index >= 0):
+                self.fail(f"edge {edge}: RX_STATUS {value:08x} reads locked {locked} with {name(index)}")
+            if previous is not None and index < previous[1]:
+                self.fail(f"edge {edge}: RX_STATUS moves back from {name(previous[1])} to {name(index)}")
+            elif previous is not None and index > previous[1] + 1 and edge - previous[0] < PERIOD_MIN_EDGES:
+                self.fail(f"edge {edge}: RX_STATUS moves from {name(previous[1])} at edge {previous[0]} to "
+                          f"{name(index)}, skipping a block")
+            if latest < 0 and passes != 0:
+                self.fail(f"edge {edge}: RX_STATUS passes in effect {passes} before the first block starts")
+            elif latest >= 2 and passes != epoch.passes:
+                self.fail(f"edge {edge}: RX_STATUS passes in effect {passes}, RX_PASSES is {epoch.passes}")
+            elif passes not in (0, epoch.passes):
+                self.fail(f"edge {edge}: RX_STATUS passes in effect {passes} after the lock block, "
+                          f"RX_PASSES is {epoch.passes}")
+            previous = (edge, index)
+
+        for edge, value, seen, allowed in mixed[:STATUS_REPORTS]:
+            self.fail(f"edge {edge}: RX_STATUS {value:08x} shows T{3 + seen[0]} with frame count {seen[1]}, "
+                      f"expected the code and count of {' or '.join(name(index) for index in allowed)}")
+        self.log(f"check_ctrl: {label}: {len(reads)} RX_STATUS reads against {len(takes)} blocks of the model, "
+                 f"{len(mixed)} show a code and frame count of no single block")
+        if len(mixed) > STATUS_REPORTS:
+            self.fail(f"{label}: {len(mixed)} RX_STATUS reads show a code and frame count of no single block, "
+                      f"first at edge {mixed[0][0]}, last at edge {mixed[-1][0]}")
+        self.status_reach(label, takes, starts, reads)
+        return len(reads) - len(mixed)
+
+    def status_reach(self, label, takes, starts, reads):
+        """Reads near every block start inside a run of back-to-back reads, in both codes and across a switch."""
+        edges = [edge for edge, _ in reads]
+        runs = []
+        for edge in edges:
+            if runs and edge - runs[-1][1] <= RUN_GAP_EDGES:
+                runs[-1][1] = edge
+            else:
+                runs.append([edge, edge])
+        self.log(f"check_ctrl: {label}: {len(runs)} runs of RX_STATUS reads, "
+                 f"{sum(1 for first, last in runs if last - first > PERIOD_MIN_EDGES)} over a block period or more")
+
+        # Count the reads after each covered block start by their distance from it
+        offsets = {offset: 0 for offset in range(1, NEAR_START_EDGES + 1)}
+        covered = {0: 0, 1: 0}
+        switches = 0
+        for index, start in enumerate(starts):
+            if not any(first <= start and start + NEAR_START_EDGES <= last for first, last in runs):
+                continue
+            take = takes[index]
+            low = bisect_right(edges, start)
+            near = [edge - start for edge in edges[low:bisect_right(edges, start + NEAR_START_EDGES)]]
+            for offset in near:
+                offsets[offset] += 1
+            covered[take.code] += 1
+            switch = index > 0 and takes[index - 1].code != take.code
+            switches += switch
+            what = ", the first in its code" if switch else ""
+            self.log(f"check_ctrl: {label}: block {index} (T{3 + take.code}, frame {take.frame_count}{what}) starts "
+                     f"at edge {start}, {len(near)} reads in the {NEAR_START_EDGES} edges after it, at "
+                     f"{' '.join(f'+{offset}' for offset in near)}")
+            if not near:
+                self.fail(f"{label}: no RX_STATUS read in the {NEAR_START_EDGES} edges after the start of block "
+                          f"{index} at edge {start}, inside a run of back-to-back reads")
+        self.log(f"check_ctrl: {label}: block starts inside runs: {covered[0]} in T3, {covered[1]} in T4, "
+                 f"{switches} at a switch, reads by edges after the start {offsets}")
+        for code, count in covered.items():
+            if not count:
+                self.fail(f"{label}: no block start in T{3 + code} inside a run of back-to-back RX_STATUS reads")
+        if not switches:
+            self.fail(f"{label}: no code switch inside a run of back-to-back RX_STATUS reads")
+        missed = [offset for offset, count in offsets.items() if not count]
+        if missed:
+            self.fail(f"{label}: no RX_STATUS read lands {', '.join(f'+{offset}' for offset in missed)} edges after "
+                      f"a block start")
