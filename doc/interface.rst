@@ -834,6 +834,9 @@ the current code otherwise. ``TX_STATUS.refused`` is the same sticky bit as
 ``IRQ_STATUS.TX_REFUSED``. ``RX_STATUS`` code and frame count both take the
 values of a block at the second edge after the one that samples valid line word
 ``w + 10``, where valid line word ``w`` carries the block's first bit.
+``locked`` rises at that edge for the lock block and falls at a loss of lock,
+and ``IRQ_STATUS.RX_LOCK_CHANGE`` is set at the edge after each change of
+``locked``.
 ``RX_STATUS.switch_seen`` is high while the receive schedule holds an announced
 switch, and ``code_disagree`` mirrors ``IRQ_STATUS.RX_CODE_DISAGREE``.
 

@@ -146,7 +146,9 @@ module plm_rx_ctrl
       switch_seen_q <= switch_seen_i;
       if (disagree_i) disagree_seen_q <= 1'b1;
 
-      stat_q.locked <= locked_i;
+      // Raise locked with the lock block's code and count, and drop it at the loss
+      if (!locked_i) stat_q.locked <= 1'b0;
+      else if (start) stat_q.locked <= 1'b1;
       stat_q.switch_seen <= switch_seen_i;
       stat_q.code_disagree <= disagree_seen_q || disagree_i;
       // Load the code with the count, so that no read pairs the code and count of two blocks
@@ -155,7 +157,7 @@ module plm_rx_ctrl
         stat_q.frame_count <= info_i.frame_count;
       end
       stat_q.block_start <= start;
-      stat_q.lock_change <= lock_change_i;
+      stat_q.lock_change <= stat_q.locked ? !locked_i : start;
       stat_q.slip <= slip_i;
       stat_q.switch_event <= switch_seen_i && !switch_seen_q;
       stat_q.disagree_event <= disagree_i;
