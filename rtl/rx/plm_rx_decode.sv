@@ -6,7 +6,7 @@ module plm_rx_decode
   import plm_pkg::*;
   import plm_rx_decode_pkg::*;
 #(
-    parameter int unsigned ROUTER_LATENCY = 4
+    parameter int unsigned ROUTER_LATENCY = PLM_ROUTER_LATENCY
 ) (
     input logic clk_i,
     input logic rst_ni,

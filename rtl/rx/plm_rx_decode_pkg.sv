@@ -97,6 +97,11 @@ package plm_rx_decode_pkg;
   // Cycles from issue_i to the group's syndromes on the store outputs
   localparam int unsigned PLM_STORE_READ_LATENCY = 2;
 
+  // Cycles from an issue to the retire of its group in an empty router
+  localparam int unsigned PLM_ROUTER_LATENCY = 4;
+  localparam int unsigned PLM_ISSUE_TO_RETIRE =
+      PLM_STORE_READ_LATENCY + PLM_DEC_LATENCY + PLM_ROUTER_LATENCY;
+
   typedef logic [PLM_PAIR_SLOT_W-1:0] plm_pair_slot_t;
   typedef logic [PLM_BLOCK_SLOT_W-1:0] plm_block_slot_t;
   typedef logic [PLM_STORE_ROW_W-1:0] plm_store_row_t;

@@ -6,7 +6,7 @@ module plm_sched
   import plm_pkg::*;
   import plm_rx_decode_pkg::*;
 #(
-    parameter int unsigned ISSUE_TO_RETIRE = 20,
+    parameter int unsigned ISSUE_TO_RETIRE = PLM_ISSUE_TO_RETIRE,
     parameter int unsigned DEADLINE_MARGIN = 4,
     parameter int unsigned WORDS = PLM_WORDS,
     parameter int unsigned GROUP_CYCLES = PLM_GROUP_CYCLES,
