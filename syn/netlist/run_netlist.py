@@ -119,11 +119,29 @@ WM_BANK = {
     "arguments": ["+rounds=24"],
 }
 
+# Pass scheduler, block periods against a router model, judged by the timing rules
+SCHED = {
+    "testbench": "plm_sched_netlist_tb.sv",
+    "top": "plm_sched_netlist_tb",
+    "macros": False,
+    "arguments": ["+periods=40"],
+}
+
+# Receive control, framer traffic with slips, losses and resets, judged by the slot rules
+RX_CTRL = {
+    "testbench": "plm_rx_ctrl_netlist_tb.sv",
+    "top": "plm_rx_ctrl_netlist_tb",
+    "macros": False,
+    "arguments": ["+full_cycles=6000", "+short_cycles=16000"],
+}
+
 UNITS = {
     "plm_bch_dec": DECODER,
     "plm_tx_framer": TX_FRAMER,
     "plm_regfile": REGFILE,
     "plm_wm_bank": WM_BANK,
+    "plm_sched": SCHED,
+    "plm_rx_ctrl": RX_CTRL,
 }
 
 
@@ -534,6 +552,20 @@ def test_wm_bank(config, runtime, image, work, timeout, options):
     return [("reads", reads, reads, mismatches, passed)]
 
 
+def test_cycles(config, runtime, image, work, timeout, options):
+    # Run a unit against the testbench's reference, checked in every cycle
+    arguments = [*config["arguments"], f"+seed={options.seed}"]
+    code, text = simulate(runtime, image, arguments, work / "sim.log", timeout, work)
+    summary = re.search(r"compared (\d+) cycles, (\d+) mismatches", text)
+    if not summary:
+        say(f"the simulation ended without a summary (code {code}), see {work / 'sim.log'}")
+        return [("cycles", 0, 0, 1, False)]
+    cycles, mismatches = (int(value) for value in summary.groups())
+    passed = (code == 0 and mismatches == 0 and cycles > 0 and "TEST PASSED" in text
+              and "TEST FAILED" not in text)
+    return [("cycles", cycles, cycles, mismatches, passed)]
+
+
 def test_decoder(config, runtime, image, work, timeout, options):
     vectors = pathlib.Path(options.vectors) if options.vectors else work / "vectors.txt"
     if not options.vectors:
@@ -652,6 +684,9 @@ def main():
         elif options.unit == "plm_wm_bank":
             image = compile_netlist(compiler, config, netlist, cells, work, options.timeout)
             rows += test_wm_bank(config, runtime, image, work, options.timeout, options)
+        elif options.unit in ("plm_sched", "plm_rx_ctrl"):
+            image = compile_netlist(compiler, config, netlist, cells, work, options.timeout)
+            rows += test_cycles(config, runtime, image, work, options.timeout, options)
         else:
             image = compile_netlist(compiler, config, netlist, cells, work, options.timeout)
             rows += test_tx_framer(config, runtime, image, work, options.timeout, options)
