@@ -14,7 +14,6 @@ module plm_rx_ctrl_netlist_tb;
   logic                         rst_n;
   plm_rx_info_t                 info;
   logic                         locked;
-  logic                         code;
   logic                         switch_seen;
   logic                         lock_change;
   logic                         slip;
@@ -31,7 +30,6 @@ module plm_rx_ctrl_netlist_tb;
       .rst_ni        (rst_n),
       .info_i        (info),
       .locked_i      (locked),
-      .code_i        (code),
       .switch_seen_i (switch_seen),
       .lock_change_i (lock_change),
       .slip_i        (slip),
@@ -260,13 +258,15 @@ module plm_rx_ctrl_netlist_tb;
     end
     if (slip || lock_change) flush_pending = 1;
 
-    expected_stat.locked = locked;
-    expected_stat.code = plm_code_e'(code);
+    // Raise locked with the lock block's start and drop it at the loss
+    expected_stat.lock_change = expected_stat.locked ? !locked : info.valid;
+    if (!locked) expected_stat.locked = 1'b0;
+    else if (info.valid) expected_stat.locked = 1'b1;
+    if (info.valid) expected_stat.code = info.code;
     expected_stat.switch_seen = switch_seen;
     expected_stat.code_disagree = expected_stat.code_disagree | disagree;
     if (info.valid) expected_stat.frame_count = info.frame_count;
     expected_stat.block_start = info.valid;
-    expected_stat.lock_change = lock_change;
     expected_stat.slip = slip;
     expected_stat.switch_event = switch_seen && !switch_seen_before;
     expected_stat.disagree_event = disagree;
@@ -305,7 +305,6 @@ module plm_rx_ctrl_netlist_tb;
     disagree = draw(100) < 2;
     bad_block = draw(100) < 3;
     if (draw(200) == 0) switch_seen = !switch_seen;
-    if (draw(200) == 0) code = !code;
 
     if (hunting) begin
       if (cycle == next_event) begin
@@ -360,7 +359,6 @@ module plm_rx_ctrl_netlist_tb;
     rst_n = 1'b0;
     info = '0;
     locked = 1'b0;
-    code = 1'b0;
     switch_seen = 1'b0;
     lock_change = 1'b0;
     slip = 1'b0;
