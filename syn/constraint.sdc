@@ -5,16 +5,27 @@ set clk_period 2220
 set clk_port [get_ports clk_i]
 create_clock -name clk_i -period $clk_period $clk_port
 
-# Time the ports against the clock of the neighbouring units
-# A neighbouring flop sits behind the block's clock tree, not at the ideal edge, so the ports
-# are timed against a virtual clock whose source latency is that insertion delay. Without it
-# hold repair pads almost every input path by the unit's own insertion delay. One value
-# cannot follow both corners, so it lies between the insertion delays of the laid-out store
-# bank at BC and at WC. A latency without -source would be dropped once the clocks are
-# propagated.
-set block_clock_latency 130
-create_clock -name clk_block -period $clk_period
-set_clock_latency -source $block_clock_latency [get_clocks clk_block]
+# Time the ports against the clock of a neighbouring flop
+# On the block's balanced clock tree the flops of a neighbouring unit see the same insertion
+# delay as those of this unit, in each corner, so every port delay counts from the clock
+# arrival at one flop of the unit. Before the clock tree that arrival is the ideal edge. A fixed
+# latency cannot follow both corners, so it padded the outputs of units with a shallow tree
+# with hold buffers at BC and failed the flop outputs of deep ones at WC. The flop is the first
+# by name, so that every stage picks the same one.
+set reference_pin {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match "fake*" [get_property [get_cells -of_objects $pin] ref_name]]} {
+    continue
+  }
+  if {$reference_pin eq "" ||
+      [string compare [get_full_name $pin] [get_full_name $reference_pin]] < 0} {
+    set reference_pin $pin
+  }
+}
+if {$reference_pin eq ""} {
+  error "no flop clock pin to time the ports against"
+}
+set port_clock [list -clock clk_i -reference_pin $reference_pin]
 
 # Reserve margin for clock jitter
 set_clock_uncertainty -setup 40 [all_clocks]
@@ -36,10 +47,10 @@ set output_min_delay -10
 
 # Apply the port delays
 set data_inputs [delete_from_list [all_inputs] $clk_port]
-set_input_delay -max $input_max_delay -clock clk_block $data_inputs
-set_input_delay -min $input_min_delay -clock clk_block $data_inputs
-set_output_delay -max $output_max_delay -clock clk_block [all_outputs]
-set_output_delay -min $output_min_delay -clock clk_block [all_outputs]
+set_input_delay -max $input_max_delay {*}$port_clock $data_inputs
+set_input_delay -min $input_min_delay {*}$port_clock $data_inputs
+set_output_delay -max $output_max_delay {*}$port_clock [all_outputs]
+set_output_delay -min $output_min_delay {*}$port_clock [all_outputs]
 
 # Give the APB ports the block budget
 # The APB ports of the register file are ports of the block, faced by the SoC's APB master and
@@ -51,7 +62,7 @@ set apb_output_max_delay [expr {0.4 * $clk_period}]
 
 if {$unit in {plm_regfile plm_fec_top}} {
   set apb_outputs [get_ports {apb_pready_o apb_prdata_o[*] apb_pslverr_o}]
-  set_output_delay -max $apb_output_max_delay -clock clk_block $apb_outputs
+  set_output_delay -max $apb_output_max_delay {*}$port_clock $apb_outputs
 }
 
 # Split the transmit request round trip along its chain
@@ -66,12 +77,12 @@ set request_arrival [expr {0.45 * $clk_period}]
 set refusal_arrival [expr {0.8 * $clk_period}]
 
 if {$unit eq "plm_regfile"} {
-  set_output_delay -max [expr {$clk_period - $request_arrival}] -clock clk_block \
+  set_output_delay -max [expr {$clk_period - $request_arrival}] {*}$port_clock \
     [get_ports {tx_req_o[*]}]
-  set_input_delay -max $refusal_arrival -clock clk_block [get_ports {tx_stat_i[0]}]
+  set_input_delay -max $refusal_arrival {*}$port_clock [get_ports {tx_stat_i[0]}]
 } elseif {$unit eq "plm_tx_framer"} {
-  set_input_delay -max $request_arrival -clock clk_block [get_ports {req_i[*]}]
-  set_output_delay -max [expr {$clk_period - $refusal_arrival}] -clock clk_block \
+  set_input_delay -max $request_arrival {*}$port_clock [get_ports {req_i[*]}]
+  set_output_delay -max [expr {$clk_period - $refusal_arrival}] {*}$port_clock \
     [get_ports {stat_o[0]}]
 }
 
@@ -84,14 +95,14 @@ set credit_valid_arrival [expr {0.1 * $clk_period}]
 set credit_return_arrival [expr {0.4 * $clk_period}]
 
 if {$unit eq "plm_bch_dec"} {
-  set_output_delay -max [expr {$clk_period - $credit_valid_arrival}] -clock clk_block \
+  set_output_delay -max [expr {$clk_period - $credit_valid_arrival}] {*}$port_clock \
     [get_ports valid_o]
 } elseif {$unit eq "plm_corr_router"} {
-  set_input_delay -max $credit_valid_arrival -clock clk_block [get_ports dec_valid_i]
-  set_output_delay -max [expr {$clk_period - $credit_return_arrival}] -clock clk_block \
+  set_input_delay -max $credit_valid_arrival {*}$port_clock [get_ports dec_valid_i]
+  set_output_delay -max [expr {$clk_period - $credit_return_arrival}] {*}$port_clock \
     [get_ports {credit_return_o[*]}]
 } elseif {$unit eq "plm_sched"} {
-  set_input_delay -max $credit_return_arrival -clock clk_block [get_ports {credit_return_i[*]}]
+  set_input_delay -max $credit_return_arrival {*}$port_clock [get_ports {credit_return_i[*]}]
 }
 
 # Take the bank fill levels straight from flops
@@ -102,13 +113,24 @@ set level_arrival [expr {0.1 * $clk_period}]
 set level_output_delay [expr {$clk_period - $level_arrival}]
 
 if {$unit in {plm_syn_bank plm_syn_store}} {
-  set_output_delay -max $level_output_delay -clock clk_block [get_ports {upd_level_o[*]}]
+  set_output_delay -max $level_output_delay {*}$port_clock [get_ports {upd_level_o[*]}]
 } elseif {$unit eq "plm_wm_bank"} {
-  set_output_delay -max $level_output_delay -clock clk_block [get_ports {level_o[*]}]
+  set_output_delay -max $level_output_delay {*}$port_clock [get_ports {level_o[*]}]
 } elseif {$unit eq "plm_window_mem"} {
-  set_output_delay -max $level_output_delay -clock clk_block [get_ports {flip_level_o[*]}]
+  set_output_delay -max $level_output_delay {*}$port_clock [get_ports {flip_level_o[*]}]
 } elseif {$unit eq "plm_corr_router"} {
-  set_input_delay -max $level_arrival -clock clk_block [get_ports {upd_level_i[*] flip_level_i[*]}]
+  set_input_delay -max $level_arrival {*}$port_clock [get_ports {upd_level_i[*] flip_level_i[*]}]
+}
+
+# Split the store's issue read between a bank and the store
+# A bank returns an issued entry from its macro with the bypass and the updates taken in, and
+# the store selects the bank of each decoder lane into a register in the same cycle. The bank
+# takes half of the cycle and the store's selection the other half.
+set issue_arrival [expr {0.5 * $clk_period}]
+
+if {$unit eq "plm_syn_bank"} {
+  set_output_delay -max [expr {$clk_period - $issue_arrival}] {*}$port_clock \
+    [get_ports {issue_data_o[*]}]
 }
 
 # Drive and load the ports like a neighbouring unit
