@@ -135,6 +135,14 @@ RX_CTRL = {
     "arguments": ["+full_cycles=6000", "+short_cycles=16000"],
 }
 
+# Deframer, block periods of the receive core with slips and a loss, against the model's deliveries
+DEFRAMER = {
+    "testbench": "plm_deframer_netlist_tb.sv",
+    "top": "plm_deframer_netlist_tb",
+    "macros": False,
+    "arguments": ["+gap_percent=3"],
+}
+
 UNITS = {
     "plm_bch_dec": DECODER,
     "plm_tx_framer": TX_FRAMER,
@@ -142,6 +150,7 @@ UNITS = {
     "plm_wm_bank": WM_BANK,
     "plm_sched": SCHED,
     "plm_rx_ctrl": RX_CTRL,
+    "plm_deframer": DEFRAMER,
 }
 
 
@@ -566,6 +575,25 @@ def test_cycles(config, runtime, image, work, timeout, options):
     return [("cycles", cycles, cycles, mismatches, passed)]
 
 
+def test_deframer(config, runtime, image, work, timeout, options):
+    # Build the blocks and the model's deliveries, then run the netlist through the same periods
+    code = run([sys.executable, HERE / "deframer_vectors.py", work, f"--seed={options.seed}"],
+               work / "vectors.log", timeout, ROOT)
+    if code != 0 or "TEST PASSED" not in (work / "vectors.log").read_text(errors="replace"):
+        stop(f"the deframer vectors failed, see {work / 'vectors.log'}")
+    arguments = [*config["arguments"], f"+seed={options.seed}"]
+    code, text = simulate(runtime, image, arguments, work / "sim.log", timeout, work)
+    summary = re.search(r"compared (\d+) words, (\d+) bad blocks, (\d+) mismatches", text)
+    total = re.search(r"(\d+) client words", text)
+    if not summary or not total:
+        say(f"the simulation ended without a summary (code {code}), see {work / 'sim.log'}")
+        return [("words", 0, 0, 1, False)]
+    words, _, mismatches = (int(value) for value in summary.groups())
+    passed = (code == 0 and mismatches == 0 and words == int(total.group(1)) and words > 0
+              and "TEST PASSED" in text and "TEST FAILED" not in text)
+    return [("words", words, int(total.group(1)), mismatches, passed)]
+
+
 def test_decoder(config, runtime, image, work, timeout, options):
     vectors = pathlib.Path(options.vectors) if options.vectors else work / "vectors.txt"
     if not options.vectors:
@@ -684,6 +712,9 @@ def main():
         elif options.unit == "plm_wm_bank":
             image = compile_netlist(compiler, config, netlist, cells, work, options.timeout)
             rows += test_wm_bank(config, runtime, image, work, options.timeout, options)
+        elif options.unit == "plm_deframer":
+            image = compile_netlist(compiler, config, netlist, cells, work, options.timeout)
+            rows += test_deframer(config, runtime, image, work, options.timeout, options)
         elif options.unit in ("plm_sched", "plm_rx_ctrl"):
             image = compile_netlist(compiler, config, netlist, cells, work, options.timeout)
             rows += test_cycles(config, runtime, image, work, options.timeout, options)
@@ -695,7 +726,7 @@ def main():
     say(f"{options.unit} after {time.time() - start:.0f} s:")
     for name, compared, total, mismatches, passed in rows:
         unit = {"vectors": "vectors", "models": "checks", "regfile": "checks",
-                "reads": "reads"}.get(name, "cycles")
+                "reads": "reads", "words": "client words"}.get(name, "cycles")
         verdict = "passed" if passed else "FAILED"
         if name == "main":
             say(f"  main: no main test for {options.unit}, {verdict}")
