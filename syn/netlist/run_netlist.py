@@ -81,7 +81,7 @@ RESET_OUTPUTS = {
         "data": [],
     },
     "plm_syn_bank": {
-        "control": ["upd_room_o", "summary_nonzero_o", "slot_idle_o", "idle_o"],
+        "control": ["upd_room_o", "upd_level_o", "summary_nonzero_o", "slot_idle_o", "idle_o"],
         "qualified": {},
         "data": ["issue_data_o", "issue_merged_o"],
     },
@@ -143,6 +143,14 @@ DEFRAMER = {
     "arguments": ["+gap_percent=3"],
 }
 
+# Syndrome store bank, reads, arrivals, updates, write-backs and summaries against its contents
+SYN_BANK = {
+    "testbench": "plm_syn_bank_netlist_tb.sv",
+    "top": "plm_syn_bank_netlist_tb",
+    "macros": True,
+    "arguments": ["+windows=16"],
+}
+
 UNITS = {
     "plm_bch_dec": DECODER,
     "plm_tx_framer": TX_FRAMER,
@@ -151,6 +159,7 @@ UNITS = {
     "plm_sched": SCHED,
     "plm_rx_ctrl": RX_CTRL,
     "plm_deframer": DEFRAMER,
+    "plm_syn_bank": SYN_BANK,
 }
 
 
@@ -715,7 +724,7 @@ def main():
         elif options.unit == "plm_deframer":
             image = compile_netlist(compiler, config, netlist, cells, work, options.timeout)
             rows += test_deframer(config, runtime, image, work, options.timeout, options)
-        elif options.unit in ("plm_sched", "plm_rx_ctrl"):
+        elif options.unit in ("plm_sched", "plm_rx_ctrl", "plm_syn_bank"):
             image = compile_netlist(compiler, config, netlist, cells, work, options.timeout)
             rows += test_cycles(config, runtime, image, work, options.timeout, options)
         else:
