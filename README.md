@@ -70,7 +70,7 @@ none of them. It then calls the test command below.
 | `make test-long` | 420-block residual-error runs in both codes with the stored-syndrome check, and top-level runs of more than 100 blocks with a noisy line lane, outside CI |
 | `make synth` | OpenROAD flow synthesis and timing of each unit at full size, then of the receive core and the block assembled from their parts, outside CI (`UNIT=<name>` for one) |
 | `make pnr UNIT=<name>` | The stock OpenROAD flow on one unit through detailed route, with the layout figures of `syn/pnr_report.py`, outside CI (see Place and route) |
-| `make -C syn netlist UNIT=<name>` | Icarus simulation of a unit's synthesis netlist from X with strict macro models: a reset check of the control outputs, then the unit's main test against its reference (`plm_bch_dec`, `plm_tx_framer`, `plm_regfile`, `plm_wm_bank`, `plm_sched`, `plm_rx_ctrl`, `plm_deframer`), outside CI. `plm_syn_bank` has the reset check only and fails for the missing main test |
+| `make -C syn netlist UNIT=<name>` | Icarus simulation of a unit's synthesis netlist from X with strict macro models: a reset check of the control outputs, then the unit's main test against its reference (`plm_bch_dec`, `plm_tx_framer`, `plm_regfile`, `plm_wm_bank`, `plm_sched`, `plm_rx_ctrl`, `plm_deframer`, `plm_syn_bank`), outside CI |
 | `make model` | Murphi models of the syndrome store protocol and of the code switch announcement, each with its planted faults applied to copies, outside CI (needs `rumur` and `patch`) |
 
 A single test runs with `python3 dv/run_tests.py <name>`. Its logs and trace
@@ -325,7 +325,7 @@ layout.
 | No unit is laid out with the current RTL and constraints | `make pnr` takes one unit at a time through the stock flow to detailed route. `plm_syn_bank` and `plm_regfile` passed (table above) before the soft-reset masks, the clear arcs and the one-cycle port budget, so their layouts are out of date. `plm_rx_ctrl`, `plm_sched`, `plm_wm_bank` and `plm_deframer` have not been run, because a run took up to 139 minutes on the shared machine. `plm_tx_framer` and `plm_bch_dec` would need more memory than one run may use beside other work, and the units past 40,000 cells and the assemblies are laid out by no run (`syn/README.rst`, Units not laid out). Without every unit routed, the block does not pass the sign-off of `make pnr` |
 | `plm_syn_bank` was laid out without a hold margin | Its run came before `HOLD_SLACK_MARGIN = 20` was set and met hold at BC by 5.2 ps. `plm_regfile` missed hold at BC by 5.9 ps without the margin and met it by 8.4 ps with it |
 | One port latency serves both corners | The virtual clock `clk_block` carries 130 ps of insertion delay. The routed units showed 60 to 102 ps at BC and 118 to 175 ps at WC, so setup at WC on input paths is up to 45 ps optimistic, and register-to-output hold paths of small units lean on the hold margin |
-| A laid-out unit has no netlist main test | `plm_syn_bank` passes only the reset check from X, so `make -C syn netlist` fails for it. It has no unit test of its own to reuse, and no main test with its own reference has been written. The deframer's netlist test does not reach delivery after a relock, and it checks the bad-block event only between the words of the blocks around it, because its cycle is given only as the one in which the slot of word 0 reaches the output. The register file's netlist test leaves out the counter saturation test (16.8 million cycles) unless asked. The strict macro models, which make read data unknown after a cycle without a read and on a register file read of the address written at the same edge, are used by every netlist test and by the `rx_core` and `top_rx` lists |
+| The netlist main tests check only what the documents fix | The deframer's netlist test does not reach delivery after a relock, and it checks the bad-block event only between the words of the blocks around it, because its cycle is given only as the one in which the slot of word 0 reaches the output. The store bank's test checks the merged flag only in the documented cases and its FIFO fill between bounds while arrivals and write-backs share the read port (`syn/netlist/README.rst`). The register file's netlist test leaves out the counter saturation test (16.8 million cycles) unless asked. The strict macro models, which make read data unknown after a cycle without a read and on a register file read of the address written at the same edge, are used by every netlist test and by the `rx_core` and `top_rx` lists |
 | The scheduler is synthesized with another deadline than the design uses | `plm_sched` is synthesized and laid out alone with its default `ISSUE_TO_RETIRE` of 20, but `plm_rx_decode` sets 18. Its netlist stops issue up to two cycles before the deadline of 425 in the specification (section "Pass timing"), so `make -C syn netlist UNIT=plm_sched` fails its main test with missing issues at a pass cycle plus backlog of 423 to 425 (`syn/netlist/README.rst`, Results). Every other check of that test passes |
 | The netlists of the block, the receive core and the transmit path are not simulated | Scaled from the transmit framer's Icarus run (`make -C syn netlist UNIT=plm_tx_framer`, 0.24 million cell-cycles a second), a short clean run in each code would take about 75 hours and 30 GB for `plm_fec_top` and 63 hours and 25 GB for `plm_rx_core`, beyond the machine's 24 GB, after 144 minutes of synthesis of the parts. The transmit path would take about 11 hours and has no Icarus testbench. Figures in `syn/netlist/README.rst` |
 | The elab checks are shown at full size only for a loop | A loop planted across two deframer modules made `make elab` fail. Planted latch, undriven and multiply driven cases have not been run at full size, because those runs ran out of memory |
