@@ -124,7 +124,7 @@ SCHED = {
     "testbench": "plm_sched_netlist_tb.sv",
     "top": "plm_sched_netlist_tb",
     "macros": False,
-    "arguments": ["+periods=40"],
+    "arguments": ["+periods=60"],
 }
 
 # Receive control, framer traffic with slips, losses and resets, judged by the slot rules

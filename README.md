@@ -326,7 +326,6 @@ layout.
 | `plm_syn_bank` was laid out without a hold margin | Its run came before `HOLD_SLACK_MARGIN = 20` was set and met hold at BC by 5.2 ps. `plm_regfile` missed hold at BC by 5.9 ps without the margin and met it by 8.4 ps with it |
 | One port latency serves both corners | The virtual clock `clk_block` carries 130 ps of insertion delay. The routed units showed 60 to 102 ps at BC and 118 to 175 ps at WC, so setup at WC on input paths is up to 45 ps optimistic, and register-to-output hold paths of small units lean on the hold margin |
 | The netlist main tests check only what the documents fix | The deframer's netlist test does not reach delivery after a relock, and it checks the bad-block event only between the words of the blocks around it, because its cycle is given only as the one in which the slot of word 0 reaches the output. The store bank's test checks the merged flag only in the documented cases and its FIFO fill between bounds while arrivals and write-backs share the read port (`syn/netlist/README.rst`). The register file's netlist test leaves out the counter saturation test (16.8 million cycles) unless asked. The strict macro models, which make read data unknown after a cycle without a read and on a register file read of the address written at the same edge, are used by every netlist test and by the `rx_core` and `top_rx` lists |
-| The scheduler is synthesized with another deadline than the design uses | `plm_sched` is synthesized and laid out alone with its default `ISSUE_TO_RETIRE` of 20, but `plm_rx_decode` sets 18. Its netlist stops issue up to two cycles before the deadline of 425 in the specification (section "Pass timing"), so `make -C syn netlist UNIT=plm_sched` fails its main test with missing issues at a pass cycle plus backlog of 423 to 425 (`syn/netlist/README.rst`, Results). Every other check of that test passes |
 | The netlists of the block, the receive core and the transmit path are not simulated | Scaled from the transmit framer's Icarus run (`make -C syn netlist UNIT=plm_tx_framer`, 0.24 million cell-cycles a second), a short clean run in each code would take about 75 hours and 30 GB for `plm_fec_top` and 63 hours and 25 GB for `plm_rx_core`, beyond the machine's 24 GB, after 144 minutes of synthesis of the parts. The transmit path would take about 11 hours and has no Icarus testbench. Figures in `syn/netlist/README.rst` |
 | The elab checks are shown at full size only for a loop | A loop planted across two deframer modules made `make elab` fail. Planted latch, undriven and multiply driven cases have not been run at full size, because those runs ran out of memory |
 | `make elab` takes two to five minutes | In the latest two-core CI run it took 129 s and 149 CPU-seconds (282 s and 321 CPU-seconds in an earlier one), with the two decoder widths read side by side (1,317 CPU-seconds before the decoders were split off). The top is read with the eight component decoders as black boxes, each decoder width (`TAG_W`) is read and checked on its own, and its port list takes the decoders' place in the whole-design checks. A decoder run also rejects any combinational path from an input to an output, so a loop cannot pass through a decoder, and every decoder input must be connected to a defined value. A planted open `enable_i` and a planted combinational `valid_o` each made the run fail on the decode loop |
