@@ -89,10 +89,10 @@ if {$unit eq "plm_regfile"} {
 # Split the credit return of the decode loop along its chain
 # A group leaves the decoders from a flop, and in the same cycle the router turns its arrival,
 # a pop or a cut into credit_return_o, which the scheduler adds into its credit count. The
-# shares add up to one cycle: the decoder output 10 %, the router 30 % and the scheduler 60 %.
-# The router's share covers about 250 ps measured after synthesis with margin.
+# shares add up to one cycle: the decoder output 10 %, the router 40 % and the scheduler 50 %.
+# The router's longest part starts at its own scatter step count, not at the decoder valid.
 set credit_valid_arrival [expr {0.1 * $clk_period}]
-set credit_return_arrival [expr {0.4 * $clk_period}]
+set credit_return_arrival [expr {0.5 * $clk_period}]
 
 if {$unit eq "plm_bch_dec"} {
   set_output_delay -max [expr {$clk_period - $credit_valid_arrival}] {*}$port_clock \
