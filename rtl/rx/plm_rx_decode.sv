@@ -262,6 +262,32 @@ module plm_rx_decode
   `PLM_ASSERT(SummarizedSettledAtBoundary, clk_i, rst_ni,
               boundary_i |-> u_store.slot_idle[pair_slot_add(forming_pair_i, PLM_DRAINING_STEP
               )] && u_store.slot_idle[pair_slot_add(forming_pair_i, PLM_DEPARTING_STEP)])
+
+  // Hold every store bank to the service the router's bound assumes
+  // The lag is the most, over the cycles since the bank's FIFO was last empty, by which the
+  // cycles from there exceed PLM_STORE_SERVICE for every entry applied since. The check sits
+  // here rather than in the bank, because it holds only under the issue order of the scheduler
+  // and the pair interlock.
+  for (genvar bank = 0; bank < PLM_STORE_BANKS; bank++) begin : g_service
+    logic head_valid;
+    logic serve_head;
+    int service_lag_q;
+    int service_lag;
+
+    assign head_valid = u_store.g_bank[bank].u_bank.head_valid;
+    assign serve_head = u_store.g_bank[bank].u_bank.serve_head;
+    assign service_lag = (service_lag_q > 0 ? service_lag_q : 0) +
+        (serve_head ? 1 - int'(PLM_STORE_SERVICE) : 1);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) service_lag_q <= 0;
+      else service_lag_q <= head_valid ? service_lag : 0;
+    end
+
+    `PLM_ASSERT(StoreServiceLag, clk_i, rst_ni,
+                !head_valid || service_lag <= int'(PLM_STORE_LAG) +
+                (serve_head ? 0 : int'(PLM_STORE_SERVICE) - 1))
+  end
 `endif
 
 endmodule

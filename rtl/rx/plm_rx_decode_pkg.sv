@@ -54,14 +54,15 @@ package plm_rx_decode_pkg;
   localparam int unsigned PLM_ROUTER_FIFO_DEPTH = 24;
   localparam int unsigned PLM_ROUTER_FIFO_W = $clog2(PLM_ROUTER_FIFO_DEPTH + 1);
 
-  // Worst cycles between two entries a bank FIFO applies, store and window memory
-  // A store bank reads its FIFO head in every cycle that no write-back or arrival takes, and
-  // both follow the issue reads, which reach a bank at most once in any four cycles. A window
+  // Cycles a bank FIFO takes for each entry it applies, store and window memory
+  // A store bank applies its FIFO head in every cycle that no issue read of the head's macro,
+  // write-back or arrival takes, and these can keep the head waiting for up to five cycles.
+  // Over every stretch in which the head waits, the bank still stays within PLM_STORE_LAG
+  // cycles of one entry every PLM_STORE_SERVICE cycles (StoreServiceLag). A window
   // bank needs a read and a write cycle for a flip and gives way to arrival writes and delivery
-  // reads. The router's admission bound rests on these intervals. Updates left by the previous
-  // pair sit on the macro being issued, where an issue read and a write-back can take two
-  // cycles in three, so the store figure can be short for them over a few cycles.
+  // reads. The router's admission bound rests on these figures.
   localparam int unsigned PLM_STORE_SERVICE = 2;
+  localparam int unsigned PLM_STORE_LAG = 3;
   localparam int unsigned PLM_FLIP_SERVICE = 3;
 
   // Fill marks a bank FIFO reports to the router, lowest first

@@ -322,6 +322,42 @@ module plm_rx_decode_tb;
     end
   end
 
+  // Watch the store banks fall behind their service interval
+  // A leftover head is a queued update on the macro of the pair being issued, left there by the
+  // pair before, which waits for the issue reads of that macro as well as for write-backs and
+  // arrivals.
+  int store_lag[Banks];
+  logic [Banks-1:0] leftover_waits;
+  logic [Banks-1:0] leftover_meets_writeback;
+  int store_lag_most;
+  int unsigned store_lag_cycles;
+  int unsigned leftover_wait_cycles;
+  int unsigned leftover_writebacks;
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_store_lag
+    logic leftover;
+    assign store_lag[bank] = dut.g_service[bank].service_lag_q;
+    assign leftover = dut.u_store.g_bank[bank].u_bank.head_valid &&
+        dut.u_store.g_bank[bank].u_bank.head.key.slot[0] == dut.issue_slot[0];
+    assign leftover_waits[bank] = leftover && !dut.u_store.g_bank[bank].u_bank.serve_head;
+    assign leftover_meets_writeback[bank] = leftover &&
+        dut.u_store.g_bank[bank].u_bank.serve_writeback;
+  end
+
+  always @(posedge clk) begin
+    logic behind;
+    if (rst_n && running) begin
+      behind = 1'b0;
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        if (store_lag[bank] > 0) behind = 1'b1;
+        if (store_lag[bank] > store_lag_most) store_lag_most = store_lag[bank];
+      end
+      if (behind) store_lag_cycles++;
+      if (pass_busy && leftover_waits != '0) leftover_wait_cycles++;
+      if (pass_busy && leftover_meets_writeback != '0) leftover_writebacks++;
+    end
+  end
+
   // Record flips, groups, summaries and pass statistics as the unit reports them
   int unsigned issue_pass;
   int unsigned read_merged_lanes;
@@ -607,6 +643,10 @@ module plm_rx_decode_tb;
     decode_to_retire_least = PeriodCycles;
     update_merges = 0;
     bank_overflows = 0;
+    store_lag_most = 0;
+    store_lag_cycles = 0;
+    leftover_wait_cycles = 0;
+    leftover_writebacks = 0;
     flip_overflows = 0;
     router_fifo = 0;
     issue_pass = 0;
@@ -715,6 +755,9 @@ module plm_rx_decode_tb;
     $fwrite(trace, "C update_merge %0d\n", update_merges);
     $fwrite(trace, "C bank_overflow %0d\n", bank_overflows);
     $fwrite(trace, "C flip_overflow %0d\n", flip_overflows);
+    $fwrite(trace, "C store_lag %0d\n", store_lag_cycles);
+    $fwrite(trace, "C leftover_wait %0d\n", leftover_wait_cycles);
+    $fwrite(trace, "C leftover_writeback %0d\n", leftover_writebacks);
     $fwrite(trace, "END\n");
     $fclose(trace);
 
@@ -729,6 +772,10 @@ module plm_rx_decode_tb;
         "deepest router input FIFO %0d of %0d, store bank FIFO %0d of %0d, flip FIFO %0d of %0d",
         router_most, PLM_ROUTER_FIFO_DEPTH, store_most, PLM_UPD_FIFO_DEPTH, flip_most,
         PLM_FLIP_FIFO_DEPTH);
+    $display("store banks at most %0d cycles behind one update every %0d cycles, behind in %0d cycles",
+             store_lag_most, PLM_STORE_SERVICE, store_lag_cycles);
+    $display("leftover updates waited in %0d cycles, %0d of them for a write-back",
+             leftover_wait_cycles, leftover_writebacks);
     $display(
         "store RAMs compared with the port traffic in %0d slots, %0d slots with queued updates",
         slots_compared, slots_busy);
