@@ -524,28 +524,36 @@ of the departing pair for delivery, and its newer block for the count). Crossing
 pairs may still wait in a store bank at the boundary, because they are taken
 into the reads of the next pass.
 
-The bound rests on two service intervals. A store bank applies a queued
-update at least once every 2 cycles, and a window bank a queued flip at least
-once every 3 cycles. The router holds only while some bank FIFO is above its
-room mark (7 entries in a store bank, 16 in a window bank). Entries reach a
-bank in order, so only those beyond the mark can keep it above the mark, each
-for at most one service interval. Every bank reports for each of six marks
-whether its fill is at or below it (store 0, 2, 4, 7, 10 and 13 entries, window
-0, 3, 8, 16, 22 and 27 entries), and the router takes as the fill of the
-fullest bank of each kind the lowest mark that every bank is at or below, or
-the FIFO depth when there is none. This is an upper bound of the fill. It adds the entries
-of the two emits made since those levels were sampled and those of the group's
-own steps, and allows the resulting hold time. The simulation assertions
-``ScatterBeforeBoundary`` (every admitted group against cycle 447) and
-``SummarizedSettledAtBoundary`` catch a service interval that does not hold
-in the RTL.
+The bound rests on two service intervals. A store bank applies one queued
+update every 2 cycles, and a window bank one queued flip every 3 cycles. A
+single store update can wait longer, behind issue reads of its macro,
+write-backs and arrivals, but over every stretch in which its FIFO head waits a
+store bank stays within 3 cycles of its interval, and the bound adds these 3
+cycles once to the hold and once to the settle time. The router holds only
+while some bank FIFO is above its room mark (7 entries in a store bank, 16 in a
+window bank). Entries reach a bank in order, so only those beyond the mark can
+keep it above the mark, each for one service interval. Every bank reports for
+each of six marks whether its fill is at or below it (store 0, 2, 4, 7, 10 and
+13 entries, window 0, 3, 8, 16, 22 and 27 entries), and the router takes as the
+fill of the fullest bank of each kind the lowest mark that every bank is at or
+below, or the FIFO depth when there is none. This is an upper bound of the
+fill. It adds the entries of the two emits made since those levels were sampled
+and those of the group's own steps, and allows the resulting hold time. The
+simulation assertions ``StoreServiceLag`` (every store bank against its
+interval and lag), ``ScatterBeforeBoundary`` (every admitted group against
+cycle 447) and ``SummarizedSettledAtBoundary`` catch a service interval that
+does not hold in the RTL.
 
-The first group that fails the bound is dropped together with every later
-group of the pass. The router empties its input FIFO and its stages in one
-cycle, refuses the groups of the pass still coming from the decoders, returns
-their credits at once, and issue stops. The groups not issued and the groups
-dropped are skipped and counted in ``RX_CNT_SKIPPED``, so the applied groups
-are always a prefix of the issue order.
+A group is judged in every cycle in which it could take its first step. While
+the router holds, a group is dropped only from cycle 447 on, because the levels
+taken during a hold still count the fill that the hold is draining, and the
+group is judged again when the hold ends. The first group that fails the bound
+is dropped together with every later group of the pass. The router empties its
+input FIFO and its stages in one cycle, refuses the groups of the pass still
+coming from the decoders, returns their credits at once, and issue stops. The
+groups not issued and the groups dropped are skipped and counted in
+``RX_CNT_SKIPPED``, so the applied groups are always a prefix of the issue
+order.
 
 The issue, pair interlock and capture rules were checked in a reduced model
 (``make model``) before the RTL was written. That model leaves out the issue

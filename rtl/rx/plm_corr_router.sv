@@ -758,11 +758,18 @@ module plm_corr_router
   //
   // The router holds only while some bank FIFO is above its room mark. Entries reach a bank in
   // order, so only those after the first mark-many can lift it above the mark, and each such
-  // entry keeps it there for at most one service interval, 2 cycles in a store bank and 3 in a
-  // window bank, and the hold follows two cycles later. The entries counted are the fill at the
-  // end of the cycle two before the decision, taken as the lowest level mark that every bank is
-  // at or below, the entries of the two emits since, each weighed at the most its step sends to
-  // one bank, and the group's own steps before its last. The fill never exceeds the FIFO depth.
+  // entry keeps it there for one service interval, 2 cycles in a store bank and 3 in a window
+  // bank, and the hold follows two cycles later. A store bank can fall PLM_STORE_LAG cycles
+  // behind its interval, so its hold and its settle time each take that lag once. The entries
+  // counted are the fill at the end of the cycle two before the decision, taken as the lowest
+  // level mark that every bank is at or below, the entries of the two emits since, each weighed
+  // at the most its step sends to one bank, and the group's own steps before its last. The fill
+  // never exceeds the FIFO depth.
+  //
+  // A group is judged in every cycle in which it could take its first step. While the router
+  // holds, it is dropped only from cycle ScatterLimit on, because the bound taken during a hold
+  // counts the fill before the hold and the group is judged again, on fresher levels, when the
+  // hold ends.
   localparam int unsigned CycleW = $clog2(PLM_WORDS + 1);
   localparam int unsigned ScatterLimit = PLM_WORDS - 3;
   localparam int unsigned SettleLimit = PLM_WORDS - 1 - PLM_CUT_MARGIN;
@@ -771,8 +778,8 @@ module plm_corr_router
   localparam logic [CycleW-1:0] CycleMax = '1;
 
   function automatic int unsigned hold_bound(int unsigned held, int unsigned mark,
-                                             int unsigned service);
-    return held > mark ? service * (held - mark) : 0;
+                                             int unsigned service, int unsigned lag);
+    return held > mark ? service * (held - mark) + lag : 0;
   endfunction
 
   logic [CycleW-1:0] cycle_q;
@@ -792,6 +799,7 @@ module plm_corr_router
   logic [Steps-1:0] store_fits_q;
   logic [Steps-1:0] flip_fits_q;
   plm_pair_slot_t departing_q;
+  logic judge_held_q;
   logic summarized;
   logic flipped_read;
   logic fits;
@@ -846,11 +854,12 @@ module plm_corr_router
       flip_after   = flip_before + FlipK;
       if (store_after > PLM_UPD_FIFO_DEPTH) store_after = PLM_UPD_FIFO_DEPTH;
       if (flip_after > PLM_FLIP_FIFO_DEPTH) flip_after = PLM_FLIP_FIFO_DEPTH;
-      scatter_end = 32'(cycle_d) + step + hold_bound(store_before, StoreMark, PLM_STORE_SERVICE) +
-          hold_bound(flip_before, FlipMark, PLM_FLIP_SERVICE);
+      scatter_end = 32'(cycle_d) + step +
+          hold_bound(store_before, StoreMark, PLM_STORE_SERVICE, PLM_STORE_LAG) +
+          hold_bound(flip_before, FlipMark, PLM_FLIP_SERVICE, 0);
       scatter_fits_d[step] = cycle_d != CycleMax && scatter_end <= ScatterLimit;
-      store_fits_d[step] = cycle_d != CycleMax &&
-          scatter_end + PLM_STORE_SERVICE * store_after + PLM_SETTLE_CYCLES <= SettleLimit;
+      store_fits_d[step] = cycle_d != CycleMax && scatter_end + PLM_STORE_SERVICE * store_after +
+          PLM_STORE_LAG + PLM_SETTLE_CYCLES <= SettleLimit;
       flip_fits_d[step] = cycle_d != CycleMax &&
           scatter_end + PLM_FLIP_SERVICE * flip_after + PLM_SETTLE_CYCLES <= SettleLimit;
     end
@@ -872,7 +881,7 @@ module plm_corr_router
 
   assign fits = scatter_fits_q[last_step_q] && (!summarized || store_fits_q[last_step_q]) &&
       (!flipped_read || flip_fits_q[last_step_q]);
-  assign drop = b_valid_q && step_q == '0 && !fits;
+  assign drop = b_valid_q && step_q == '0 && !fits && (!hold_q || judge_held_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -883,6 +892,7 @@ module plm_corr_router
       store_fits_q <= '0;
       flip_fits_q <= '0;
       departing_q <= '0;
+      judge_held_q <= 1'b1;
       cut_q <= 1'b0;
     end else begin
       cycle_q <= cycle_d;
@@ -892,6 +902,7 @@ module plm_corr_router
       store_fits_q <= store_fits_d;
       flip_fits_q <= flip_fits_d;
       if (boundary_i) departing_q <= pair_slot_add(forming_pair_i, PLM_DEPARTING_STEP);
+      judge_held_q <= 32'(cycle_d) >= ScatterLimit;
       cut_q <= !boundary_i && (cut_q || drop);
     end
   end
