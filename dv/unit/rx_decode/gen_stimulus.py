@@ -382,6 +382,8 @@ def main():
     parser.add_argument("--code", choices=sorted(CODES), default="t4")
     parser.add_argument("--ber", type=float, default=0.0)
     parser.add_argument("--passes", default="5", help="a number, or 'random' for 0 to 5 per period")
+    parser.add_argument("--no-pass", default="",
+                        help="comma-separated periods without a pass, so that a pair is first decoded one period later")
     parser.add_argument("--marked", default="", help="comma-separated block indices")
     parser.add_argument("--directed", action="store_true")
     parser.add_argument("--require-no-skip", action="store_true")
@@ -436,6 +438,7 @@ def main():
             bits, _ = channel.random_flips(bits, options.ber, options.seed * 100003 + index)
         received.append(bits.reshape(N, N).copy())
     no_pass = plant(received, codes, rng) if options.directed else set()
+    no_pass |= {int(value) for value in options.no_pass.split(",") if value}
     if 8 * (options.dense_groups + options.dense_last) > N:
         parser.error("the first and last dense groups overlap")
     if options.dense_groups or options.dense_last:
