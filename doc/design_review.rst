@@ -464,8 +464,8 @@ Router admission bound
 
 The change of row D7 was reviewed once by a reader who had only the
 requirements, the plan and the Pass timing section of the specification. Each
-case was worked by hand, and rows A1, A2 and A4 were then checked against the
-RTL. Row A5 is open.
+case was worked by hand, and rows A1, A2, A4 and A5 were then checked against
+the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -522,11 +522,23 @@ RTL. Row A5 is open.
        macro of the pair being issued, so issue reads every third cycle, the
        write-backs and a row arrival can take four cycles in a row from them.
      - minor
-     - Open. An interval of 3 or 4 cycles made the directed crowded-bank
-       case ``rx_decode_directed`` skip 5 or 6 groups, so the interval stays
-       at 2 until the bound can tell such entries apart. Only the simulation
-       assertions check it.
-     - ``ScatterBeforeBoundary``, ``SummarizedSettledAtBoundary``
+     - Fixed in the bound. A single entry can wait longer than 2 cycles. A
+       queued update of the macro being issued waits for up to five cycles,
+       behind an issue read, a merged write-back, an arrival, the next issue
+       read three cycles after the first and the next write-back, and one of
+       the other macro for up to three. Over every stretch in which its head
+       waits, a bank still stays within 3 cycles of one update every 2 cycles.
+       Updates of the macro being issued are only those left when the pair
+       starts, and the pair's first write-back reaches the bank 19 cycles
+       after its first read, by which time at most four of them remain. The
+       bound adds this lag
+       (``PLM_STORE_LAG``) once to the store hold and once to the settle
+       time, and a group held by the router is dropped only from cycle 447
+       on and is judged again, on fresh levels, when the hold ends. The
+       lists showed at most 2 cycles of lag, and ``rx_decode_directed`` still
+       skips no group.
+     - ``StoreServiceLag``, ``rx_decode_leftover``,
+       ``ScatterBeforeBoundary``, ``SummarizedSettledAtBoundary``
    * - A6
      - The count read at aligned word 1 of B(m) could meet the arrival write
        of row 0 of B(m) in the same window banks, as in row R9.

@@ -315,7 +315,7 @@ layout.
 |---|---|
 | T3 at 2.0e-3 misses the residual-error target (`rx_long_t3_seed108` in `dv/lists/known_failures.txt`) | The model flags about one block in 3,100 after start-up (34 in 105,000), so about one run of 400 consecutive blocks in eight has a flagged block. The RTL flagged one block in 24 runs of 401 blocks. Every block that the model flagged had its own bits correct at delivery, and those whose reasons were recorded were flagged because the syndrome of their newer pair was still nonzero when delivery started. The testbench then stops on its check that flagged words are zero, which the specification asks of marked blocks only. No block was delivered unflagged with a wrong payload bit. See [Residual block error rate](#residual-block-error-rate) |
 | Dense corrections aimed at one store bank skip groups (`rx_decode_dense_skip`, `_eight`, `_two_banks`, `_split` and the five `rx_decode_deadline_*` cases, all in `dv/lists/known_failures.txt`) | A dense group corrects t bits in each of its eight codewords, all crossing into the 15 codewords that one store bank holds, so it sends 15 updates to that bank, or 30 when half of the bits lie in the column part. The router admits a group only while its work can settle before the next boundary, and drops the rest of the pass once one group does not fit, so these cases skip 7 to 352 groups where the tests allow none. No pass is late, and every pass equals the model run over the groups it applied. The previous store, whose merging pool of 32 entries a bank missed 450 MHz, took the first of these cases without a skip (`doc/design_review.rst`, rows D6 and D7). Random errors at the target rates and a noisy line lane skip no group, because the store interleave spreads a line lane over 15 banks. The top-level tests with t errors in every column (`rx_dense_cols_*`) skip groups and pass by their own rules |
-| The router's admission bound rests on service intervals that are not proved | The bound takes a store bank to apply a queued update at least every 2 cycles and a window-memory bank a flip every 3. Only the simulation assertions `ScatterBeforeBoundary` and `SummarizedSettledAtBoundary` check that admitted groups settle in time. The proof harnesses let the router cut in any cycle but do not prove the bound. The bound is cautious for groups of the three oldest pairs, so dense errors there cut a pass early. The review of the bound (`doc/design_review.rst`, row A5) found that updates left by the previous pair can be served less often than every 2 cycles over short stretches, because they share the macro of the pair being issued. An interval of 3 or 4 cycles made `rx_decode_directed` skip groups, so the bound keeps 2 and no test has shown a late group |
+| The router's admission bound rests on service figures that are argued, not proved | The bound takes a store bank to apply one queued update every 2 cycles, at most 3 cycles behind over any stretch in which its FIFO head waits, and a window-memory bank one flip every 3 cycles. The store figure is argued from the spacing of a bank's issue reads, write-backs and arrivals (`doc/design_review.rst`, row A5) and checked in every decode-loop simulation by `StoreServiceLag`, which saw at most 2 cycles of lag in the `rx_decode` list. The window-memory figure is not checked that way. A busy window bank applies a flip every 2 cycles, but arrival writes and delivery reads close together can leave it a cycle or two behind the 3-cycle interval over its first flips, and the decode-loop testbench drains its window banks one flip a cycle. Only `ScatterBeforeBoundary` and `SummarizedSettledAtBoundary` check that admitted groups settle in time, and the proof harnesses let the router cut in any cycle but do not prove the bound. The bound is cautious for groups of the three oldest pairs, so dense errors there cut a pass early |
 | A router drop in the boundary cycle would not carry the cut into the next pass | Only the issue deadline, which stops issue well before the boundary, keeps groups of an old pass from reaching the router in that cycle. No test aims at it |
 | Soft-reset paths through the clear pins are not signed off | The clear and preset arcs are on in every flow stage. After synthesis the paths from a direction's `rst_ni` through a clear pin fail by 0.4 to 26 ns in the units, because the reset net is not yet buffered (`syn/README.rst`, Reset paths). No layout has run with the arcs on, and the assemblies, which hold the soft-reset tree from the `CTRL` flops, were not run with them. The first cycle of a soft reset no longer depends on the clear: the register file masks the inputs of that direction and the top gates the three port enables, both from the `CTRL` flops |
 | Four units are not timed with the one-cycle port budget | `plm_syndrome_engine`, `plm_stair_encoder`, `plm_rx_core` and `plm_fec_top` were not synthesized with the current constraints (`syn/README.rst`, Results). Every other unit meets setup at WC with them, the router by 68.1 ps and the decode loop by 6.7 ps before layout, on paths into the router's admission registers |
