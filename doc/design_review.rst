@@ -522,19 +522,19 @@ the RTL.
        macro of the pair being issued, so issue reads every third cycle, the
        write-backs and a row arrival can take four cycles in a row from them.
      - minor
-     - Fixed in the bound. A single entry can wait longer than 2 cycles. A
-       queued update of the macro being issued waits for up to five cycles,
-       behind an issue read, a merged write-back, an arrival, the next issue
-       read three cycles after the first and the next write-back, and one of
-       the other macro for up to three. Over every stretch in which its head
-       waits, a bank still stays within 3 cycles of one update every 2 cycles.
-       Updates of the macro being issued are only those left when the pair
-       starts, and the pair's first write-back reaches the bank 19 cycles
-       after its first read, by which time at most four of them remain. The
-       bound adds this lag
-       (``PLM_STORE_LAG``) once to the store hold and once to the settle
-       time, and a group held by the router is dropped only from cycle 447
-       on and is judged again, on fresh levels, when the hold ends. The
+     - Fixed in the bound. A single entry can wait longer than 2 cycles. The
+       bank's priorities alone let an issue read, a merged write-back, an
+       arrival, a second issue read three cycles later and the next write-back
+       keep a queued update of the macro being issued waiting for five cycles,
+       and a write-back, an arrival and a delayed write-back keep one of the
+       other macro waiting for three. Updates of the macro being issued are
+       only those left when the pair starts, and the pair's first write-back
+       reaches the bank 19 cycles after its first read, by which time at most
+       four of them remain, so over every stretch in which its head waits a
+       bank stays within 3 cycles of one update every 2 cycles. The bound adds
+       this lag (``PLM_STORE_LAG``) once to the store hold and once to the
+       settle time, and a group held by the router is dropped only from cycle
+       447 on and is judged again, on fresh levels, when the hold ends. The
        lists showed at most 2 cycles of lag, and ``rx_decode_directed`` still
        skips no group.
      - ``StoreServiceLag``, ``rx_decode_leftover``,

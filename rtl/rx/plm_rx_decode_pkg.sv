@@ -56,7 +56,7 @@ package plm_rx_decode_pkg;
 
   // Cycles a bank FIFO takes for each entry it applies, store and window memory
   // A store bank applies its FIFO head in every cycle that no issue read of the head's macro,
-  // write-back or arrival takes, and these can keep the head waiting for up to five cycles.
+  // write-back or arrival takes, and these can keep the head waiting for several cycles.
   // Over every stretch in which the head waits, the bank still stays within PLM_STORE_LAG
   // cycles of one entry every PLM_STORE_SERVICE cycles (StoreServiceLag). A window
   // bank needs a read and a write cycle for a flip and gives way to arrival writes and delivery
