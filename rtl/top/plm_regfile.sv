@@ -630,7 +630,8 @@ module plm_regfile
       RxEventsMaskedInSoftReset, clk_i, rst_ni,
       rx_reset_q |-> !(irq_set[PLM_IRQ_RX_LOCK_CHANGE] || irq_set[PLM_IRQ_RX_SLIP] || irq_set[PLM_IRQ_RX_SWITCH_SEEN] || irq_set[PLM_IRQ_RX_CODE_DISAGREE] || irq_set[PLM_IRQ_RX_BAD_BLOCK]))
   `PLM_ASSERT(RxCountersHeldInSoftReset, clk_i, rst_ni,
-              (rx_reset_q && !cnt_clear) |=> live_q == $past(live_q))
+              (rx_reset_q && !cnt_clear)
+              |=> !`PLM_RESET_HELD(reset_age_q, 1) || live_q == $past(live_q))
   `PLM_ASSERT(RxCountersClearInSoftReset, clk_i, rst_ni, (rx_reset_q && cnt_clear) |=> live_q == '0)
 
   // Check counters

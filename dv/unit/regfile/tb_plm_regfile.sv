@@ -779,6 +779,38 @@ module tb_plm_regfile;
     set_rx_base('0);
   endtask
 
+  task automatic test_short_reset();
+    $display("regfile: reset pulse between two edges in a receive soft reset");
+    model_live = '0;
+    pulse('0, '0, {PLM_CNT_COUNT{8'd5}});
+    write_ok(AddrCtrl, 32'h2);
+    check(rx_reset === 1'b1, "rx_reset driven before the pulse");
+
+    // Pulse rst_ni low for 2 ns between a falling and the next rising edge
+    @(negedge clk);
+    #1ns;
+    rst_n = 1'b0;
+    #2ns;
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    check(rx_reset === 1'b0 && tx_reset === 1'b0, "soft resets cleared by the pulse");
+    read_expect(AddrCtrl, 32'h0, "CTRL after the pulse");
+    write_ok(AddrCntCtrl, CntSnapshot);
+    read_snapshots("counters after the pulse");
+
+    $display("regfile: reset of one edge in a receive soft reset");
+    pulse('0, '0, {PLM_CNT_COUNT{8'd7}});
+    write_ok(AddrCtrl, 32'h2);
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    read_expect(AddrCtrl, 32'h0, "CTRL after the one-edge reset");
+    write_ok(AddrCntCtrl, CntSnapshot);
+    read_snapshots("counters after the one-edge reset");
+  endtask
+
   // Main sequence
   initial begin
     rst_n = 1'b0;
@@ -805,6 +837,7 @@ module tb_plm_regfile;
     test_counters();
     test_receive();
     test_saturation();
+    test_short_reset();
 
     repeat (5) @(negedge clk);
     $display("regfile: %0d checks, %0d errors", checks, errors);
