@@ -59,6 +59,14 @@ PRINT_LOCK = threading.Lock()
 CPU = threading.local()
 
 
+def shown(path):
+    # Name a log inside the tree by its relative path, and one in an outside build folder in full
+    try:
+        return str(path.relative_to(ROOT))
+    except ValueError:
+        return str(path)
+
+
 def say(text):
     # Print whole lines from the worker threads
     with PRINT_LOCK:
@@ -261,7 +269,7 @@ def build_sv(filelist, top, timeout, jobs):
                  "-Mdir", str(out / "obj"), "-o", "sim", "+incdir+" + str(ROOT / "rtl" / "common")]
     code = run(build_cmd, out / "build.log", timeout)
     if code != 0:
-        return False, "build failed, see " + str((out / "build.log").relative_to(ROOT))
+        return False, "build failed, see " + shown(out / "build.log")
 
     # Record the sources, so that another tree can take this build
     names = source_files(out / "obj")
@@ -288,7 +296,7 @@ def run_sv(name, args, timeout, coverage):
     code = run(sim_cmd, out / "sim.log", timeout, cwd=out)
     text = (out / "sim.log").read_text(errors="replace")
     passed = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
-    return passed, "" if passed else "see " + str((out / "sim.log").relative_to(ROOT))
+    return passed, "" if passed else "see " + shown(out / "sim.log")
 
 
 def run_svpy(name, args, timeout, coverage):
@@ -301,7 +309,7 @@ def run_svpy(name, args, timeout, coverage):
     code = run([sys.executable, str(ROOT / checker), str(out)], out / "check.log", timeout)
     text = (out / "check.log").read_text(errors="replace")
     passed = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
-    return passed, "" if passed else "see " + str((out / "check.log").relative_to(ROOT))
+    return passed, "" if passed else "see " + shown(out / "check.log")
 
 
 def run_cmd(name, args, timeout, jobs):
@@ -310,7 +318,7 @@ def run_cmd(name, args, timeout, jobs):
     out.mkdir(parents=True, exist_ok=True)
     env = dict(ENV, PLM_JOBS=str(jobs), PLM_RESULTS=str(RESULTS))
     code = run(args, out / "run.log", timeout, env=env)
-    return code == 0, "" if code == 0 else "see " + str((out / "run.log").relative_to(ROOT))
+    return code == 0, "" if code == 0 else "see " + shown(out / "run.log")
 
 
 def run_py(name, args, timeout):
@@ -320,7 +328,7 @@ def run_py(name, args, timeout):
                out / "run.log", timeout)
     text = (out / "run.log").read_text(errors="replace")
     passed = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
-    return passed, "" if passed else "see " + str((out / "run.log").relative_to(ROOT))
+    return passed, "" if passed else "see " + shown(out / "run.log")
 
 
 def source_hashes():
@@ -345,7 +353,7 @@ def merge_coverage(sim_tests, timeout):
     command = ["verilator_coverage", "--write", str(merged), *[str(BUILD / name / "coverage.dat") for name in found]]
     code = run(command, COVERAGE / "merge.log", timeout)
     if code != 0 or not merged.exists():
-        return False, "see " + str((COVERAGE / "merge.log").relative_to(ROOT))
+        return False, "see " + shown(COVERAGE / "merge.log")
     record = {"tests": found, "missing": missing, "sources": source_hashes()}
     (COVERAGE / "record.json").write_text(json.dumps(record, indent=1, sort_keys=True) + "\n")
     return True, "" if not missing else f"no data from {', '.join(missing)}"
@@ -506,33 +514,37 @@ def main():
             return max(1, jobs // 2)
         return 1
 
+    def attempt(task, cores):
+        failed_need = next((need for need in task.needs if not need.ok), None)
+        if task.kind == "build":
+            say(f"building {task.label}")
+            return build_sv(task.args[0], task.args[1], options.long_timeout, cores)
+        say(f"running {task.label} ({task.source})")
+        if failed_need is not None:
+            if failed_need.kind == "build":
+                return False, failed_need.detail
+            return False, f"setup test {failed_need.label} failed"
+        if task.kind == "cmd":
+            return run_cmd(task.label, task.args, options.long_timeout, cores)
+        if task.kind == "merge":
+            return merge_coverage([sim.label for sim in task.after], options.timeout)
+        if task.kind in ("sv", "svpy"):
+            runner = run_sv if task.kind == "sv" else run_svpy
+            return runner(task.label, task.args, options.timeout, options.coverage)
+        if task.kind == "py":
+            return run_py(task.label, task.args, options.timeout)
+        return False, f"unknown test kind {task.kind}"
+
     def execute(task, cores):
         nonlocal passed, failed, expected
         start = time.time()
         CPU.seconds = 0.0
-        failed_need = next((need for need in task.needs if not need.ok), None)
-        if task.kind == "build":
-            say(f"building {task.label}")
-            ok, detail = build_sv(task.args[0], task.args[1], options.long_timeout, cores)
-        elif failed_need is not None:
-            say(f"running {task.label} ({task.source})")
-            if failed_need.kind == "build":
-                ok, detail = False, failed_need.detail
-            else:
-                ok, detail = False, f"setup test {failed_need.label} failed"
-        else:
-            say(f"running {task.label} ({task.source})")
-            if task.kind == "cmd":
-                ok, detail = run_cmd(task.label, task.args, options.long_timeout, cores)
-            elif task.kind == "merge":
-                ok, detail = merge_coverage([sim.label for sim in task.after], options.timeout)
-            elif task.kind in ("sv", "svpy"):
-                runner = run_sv if task.kind == "sv" else run_svpy
-                ok, detail = runner(task.label, task.args, options.timeout, options.coverage)
-            elif task.kind == "py":
-                ok, detail = run_py(task.label, task.args, options.timeout)
-            else:
-                ok, detail = False, f"unknown test kind {task.kind}"
+
+        # Count a crash of the runner itself as a failure of the task
+        try:
+            ok, detail = attempt(task, cores)
+        except Exception as error:
+            ok, detail = False, f"runner crashed: {error!r}"
         seconds = time.time() - start
         cpu = CPU.seconds
         with guard:
