@@ -540,8 +540,11 @@ module plm_regfile
   `PLM_RESET_AGE(reset_age_q, clk_i, rst_ni)
 
   `PLM_ASSERT(ApbEnableNeedsSelect, clk_i, rst_ni, apb_penable_i |-> apb_psel_i)
-  `PLM_ASSERT(ApbAccessFollowsSetup, clk_i, rst_ni, (apb_psel_i && apb_penable_i) |-> $past
-                                                    (apb_psel_i && !apb_penable_i))
+  // A reset in an access phase stretches it by a wait state, because pready_q is low at the
+  // first edge after the reset, so the access phase may repeat there and at the edge after.
+  `PLM_ASSERT(ApbAccessFollowsSetup, clk_i, rst_ni,
+              (apb_psel_i && apb_penable_i) |-> $past(apb_psel_i && !apb_penable_i)
+              || (!`PLM_RESET_HELD(reset_age_q, 2) && $past(apb_psel_i && apb_penable_i)))
   `PLM_ASSERT(ApbSetupLeadsToAccess, clk_i, rst_ni, `PLM_RESET_HELD(reset_age_q, 1) && $past(setup)
                                                     |-> apb_psel_i && apb_penable_i)
   `PLM_ASSERT(ApbStableInAccess, clk_i, rst_ni, (apb_psel_i && apb_penable_i) |-> ($stable

@@ -811,6 +811,57 @@ module tb_plm_regfile;
     read_snapshots("counters after the one-edge reset");
   endtask
 
+  // Finish an access phase that a reset stretched into a wait state
+  task automatic finish_stretched_access(string what);
+    int edges = 0;
+    do begin
+      @(posedge clk);
+      edges++;
+    end while (pready !== 1'b1 && edges < 4);
+    check(pready === 1'b1, $sformatf("pready high within %0d edges %s", edges, what));
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  task automatic test_reset_in_access();
+    $display("regfile: reset pulse in the access phase of a write");
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = AddrCtrl;
+    pwdata = '0;
+    pstrb = 4'hF;
+
+    // Pulse rst_ni low between a falling and the access edge
+    @(negedge clk);
+    penable = 1'b1;
+    #1ns;
+    rst_n = 1'b0;
+    #2ns;
+    rst_n = 1'b1;
+    finish_stretched_access("after the pulse");
+    read_expect(AddrCtrl, 32'h0, "CTRL after the pulse in an access");
+
+    $display("regfile: reset of one edge in the access phase of a write");
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = AddrCtrl;
+    pwdata = '0;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    finish_stretched_access("after the one-edge reset");
+    read_expect(AddrCtrl, 32'h0, "CTRL after the one-edge reset in an access");
+  endtask
+
   // Main sequence
   initial begin
     rst_n = 1'b0;
@@ -838,6 +889,7 @@ module tb_plm_regfile;
     test_receive();
     test_saturation();
     test_short_reset();
+    test_reset_in_access();
 
     repeat (5) @(negedge clk);
     $display("regfile: %0d checks, %0d errors", checks, errors);
