@@ -434,8 +434,9 @@ module plm_stair_encoder
   `PLM_ASSERT(LineContinuous_A, clk_i, rst_ni, `PLM_RESET_HELD(reset_age_q, 1) && $past
                                                (line_valid_o) |-> line_valid_o)
   `PLM_ASSERT(OutPhase_A, clk_i, rst_ni, stage3_valid_q[0] |-> out_phase != PhaseWidth'(1))
+  // Skip the first block after a reset, which block_code_q meets at its reset value
   `PLM_COVER(CodeChange_C, clk_i, rst_ni,
-             row_i[0].valid && row_i[0].first && row_i[0].code != block_code_q)
+             row_i[0].valid && row_i[0].first && started_q && row_i[0].code != block_code_q)
 `endif
 
 endmodule
