@@ -27,16 +27,22 @@ module plm_tb_cover_top (
   `PLM_COVER(rx_soft_reset_in_traffic, clk_i, rst_ni,
              (!rx_reset_i && !tx_reset_i && rx_line_valid_i && rx_locked_i) ##1
              (rx_reset_i && !tx_reset_i))
+
+  // Count only soft resets that a write ends
+  // A pulse of rst_ni between two edges also clears CTRL, and disable iff never sees it, so the
+  // last step of each sequence below requires that no reset came after its first step.
+  `PLM_RESET_AGE(reset_age_q, clk_i, rst_ni)
+
   `PLM_COVER(tx_client_word_after_tx_reset, clk_i, rst_ni,
-             tx_reset_i ##1 !tx_reset_i ##1 tx_client_take_i)
+             tx_reset_i ##1 !tx_reset_i ##1 (tx_client_take_i && `PLM_RESET_HELD(reset_age_q, 2)))
   `PLM_COVER(rx_line_word_after_rx_reset, clk_i, rst_ni,
-             rx_reset_i ##1 !rx_reset_i ##1 rx_line_valid_i)
+             rx_reset_i ##1 !rx_reset_i ##1 (rx_line_valid_i && `PLM_RESET_HELD(reset_age_q, 2)))
 
   // Count an access whose setup phase starts as the soft reset ends, the earliest one
   `PLM_COVER(apb_access_after_tx_reset, clk_i, rst_ni,
-             tx_reset_i ##1 !tx_reset_i ##[0:2] apb_access_i)
+             tx_reset_i ##1 !tx_reset_i ##[0:2] (apb_access_i && `PLM_RESET_HELD(reset_age_q, 3)))
   `PLM_COVER(apb_access_after_rx_reset, clk_i, rst_ni,
-             rx_reset_i ##1 !rx_reset_i ##[0:2] apb_access_i)
+             rx_reset_i ##1 !rx_reset_i ##[0:2] (apb_access_i && `PLM_RESET_HELD(reset_age_q, 3)))
 
 endmodule
 
