@@ -449,6 +449,183 @@ task automatic test_link_slip_marked(plm_code_e code);
   link_finish_slips(last_frame);
 endtask
 
+// Random slip sweep
+localparam int unsigned SLIP_SWEEP_MAX_BITS = 8;
+localparam int unsigned SLIP_SWEEP_MAX_GAP = 12;
+localparam int unsigned SLIP_SWEEP_SAFE_GAP = 3;
+localparam longint SLIP_SWEEP_LOCK_DELIVERY = 7;
+localparam longint SLIP_SWEEP_TAIL = 14;
+
+typedef enum int unsigned {
+  SLIP_SWEEP_DATA,
+  SLIP_SWEEP_LAST_WORD,
+  SLIP_SWEEP_WORD_START,
+  SLIP_SWEEP_WORD_END,
+  SLIP_SWEEP_HEADER,
+  SLIP_SWEEP_FRAME_END
+} slip_sweep_place_e;
+
+typedef enum int unsigned {
+  SLIP_SWEEP_MIXED,
+  SLIP_SWEEP_DROPS,
+  SLIP_SWEEP_INSERTS
+} slip_sweep_kinds_e;
+
+// Bit offset of every frame start within its line word
+function automatic int unsigned slip_sweep_word_offset();
+  return int'(((link_shift % PLM_W) + PLM_W) % PLM_W);
+endfunction
+
+// Start offset near either word edge or anywhere
+function automatic int unsigned slip_sweep_start_offset();
+  case (random_below(random_state, 3))
+    0: return random_below(random_state, SLIP_SWEEP_MAX_BITS);
+    1: return PLM_W - 1 - random_below(random_state, SLIP_SWEEP_MAX_BITS);
+    default: return random_below(random_state, PLM_W);
+  endcase
+endfunction
+
+// Pick a place in the frame, the risky ones only when no slip lies within SLIP_SWEEP_SAFE_GAP blocks
+// A slip in the header or across the next frame start can turn that frame into a bad frame, and a
+// bad frame next to another slip can leave a net move above 8 bits, which is a loss of lock.
+function automatic slip_sweep_place_e slip_sweep_pick_place(bit drop, bit risky_allowed);
+  int unsigned draw = random_below(random_state, 100);
+  if (draw < 30) return SLIP_SWEEP_DATA;
+  if (draw < 50) return SLIP_SWEEP_LAST_WORD;
+  if (draw < 62) return SLIP_SWEEP_WORD_START;
+  if (draw < 74) return SLIP_SWEEP_WORD_END;
+  if (!drop && draw >= 87) return SLIP_SWEEP_FRAME_END;
+  if (!risky_allowed) return random_below(random_state, 2) == 0 ? SLIP_SWEEP_DATA : SLIP_SWEEP_LAST_WORD;
+  return draw < 87 ? SLIP_SWEEP_HEADER : SLIP_SWEEP_FRAME_END;
+endfunction
+
+// Output stream bit of a slip of the given length at a place in a transmitted frame
+function automatic longint slip_sweep_position(longint frame, slip_sweep_place_e place, bit drop,
+                                               int unsigned length);
+  longint first = link_bit(frame, 0);
+  longint next = link_bit(frame + 1, 0);
+  longint low = first + longint'(PLM_OH_BITS);
+  longint high = next - longint'(length);
+  longint low_word = (low + PLM_W - 1) / PLM_W;
+  longint high_word = high / PLM_W - 1;
+  longint word = low_word + longint'(random_below(random_state, 32'(high_word - low_word + 1)));
+  case (place)
+    SLIP_SWEEP_LAST_WORD: return high - longint'(random_below(random_state, PLM_W - length + 1));
+    SLIP_SWEEP_WORD_START: return word * PLM_W;
+    SLIP_SWEEP_WORD_END: begin
+      if (random_below(random_state, 2) == 0) return word * PLM_W + PLM_W - 1;
+      return word * PLM_W + PLM_W - longint'(length);
+    end
+    SLIP_SWEEP_HEADER: return first + longint'(random_below(random_state, PLM_OH_BITS));
+    SLIP_SWEEP_FRAME_END: begin
+      if (drop) return next - longint'(random_below(random_state, length));
+      return next - longint'(random_below(random_state, 2));
+    end
+    default: return low + longint'(random_below(random_state, 32'(high - low + 1)));
+  endcase
+endfunction
+
+// Drop or insert a run of bits as one slip
+function automatic void slip_sweep_slip(longint block, slip_sweep_place_e place, bit drop,
+                                        int unsigned length);
+  longint frame = LINK_LOCK_FRAME + block;
+  longint position = slip_sweep_position(frame, place, drop, length);
+  longint in_frame = position - link_bit(frame, 0);
+  int unsigned start_offset = slip_sweep_word_offset();
+  string what = "inserted";
+  string moved = "";
+  if (drop) begin
+    u_channel.drop_bits(position, length);
+    link_shift -= longint'(length);
+    what = "dropped";
+  end else begin
+    u_channel.insert_bits(position, length);
+    link_shift += longint'(length);
+  end
+  link_slips++;
+  if (drop ? slip_sweep_word_offset() > start_offset : slip_sweep_word_offset() < start_offset)
+    moved = ", next frame in another line word";
+  $display("[%0d] slip %0d: %0d bits %s at bit %0d of B(%0d) (%s, word %0d, bit %0d), frame offset %0d to %0d%s",
+           edge_count, link_slips, length, what, in_frame, block, place.name(), position / PLM_W,
+           position % PLM_W, start_offset, slip_sweep_word_offset(), moved);
+endfunction
+
+// Several slips of 1 to 8 bits at random blocks, spacing, places and frame offsets
+task automatic slip_sweep_test(plm_code_e code);
+  longint            blocks   [$];
+  int unsigned       gaps     [$];
+  slip_sweep_kinds_e kinds;
+  int unsigned       count;
+  bit                noisy;
+  real               ber;
+  longint            block;
+  longint            last_frame;
+  int unsigned       gap;
+  int unsigned       offset;
+  int unsigned       length;
+  bit                drop;
+  bit                risky;
+  slip_sweep_place_e place;
+
+  // Draw the slip kinds, their count and the line noise
+  case (random_below(random_state, 4))
+    0: kinds = SLIP_SWEEP_DROPS;
+    1: kinds = SLIP_SWEEP_INSERTS;
+    default: kinds = SLIP_SWEEP_MIXED;
+  endcase
+  count = 3 + random_below(random_state, 4);
+  noisy = random_below(random_state, 2) == 1;
+  ber = !noisy ? 0.0 : code == PLM_CODE_T4 ? 3.0e-3 : 2.0e-3;
+
+  // Draw the slip blocks, starting at the lock block delivery now and then
+  block = random_below(random_state, 3) == 0 ? SLIP_SWEEP_LOCK_DELIVERY
+                                              : longint'(random_below(random_state, 9));
+  for (int unsigned i = 0; i < count; i++) begin
+    blocks.push_back(block);
+    gap = 1 + random_below(random_state, SLIP_SWEEP_MAX_GAP);
+
+    // Keep a good frame after every second slip in a row
+    if (i != 0 && gaps[i-1] == 1 && gap == 1) gap = 2;
+    gaps.push_back(gap);
+    block += longint'(gap);
+  end
+  last_frame = LINK_LOCK_FRAME + blocks[count-1] + SLIP_SWEEP_TAIL;
+  link_limit(last_frame, 0);
+
+  link_shift = longint'(slip_sweep_start_offset());
+  link_start_offset = int'(link_shift);
+  $display("[%0d] slip sweep: %0d slips, %s, line offset %0d, BER %0.1e", edge_count, count,
+           kinds.name(), link_start_offset, ber);
+
+  // Draw kind, length and place of each slip, mostly crossing a word edge when the offset allows
+  // Mixed kinds then swing the frame start back and forth across the edge.
+  for (int unsigned i = 0; i < count; i++) begin
+    offset = slip_sweep_word_offset();
+    case (kinds)
+      SLIP_SWEEP_DROPS: drop = 1'b1;
+      SLIP_SWEEP_INSERTS: drop = 1'b0;
+      default: drop = random_below(random_state, 2) == 0;
+    endcase
+    length = 1 + random_below(random_state, SLIP_SWEEP_MAX_BITS);
+    if (random_below(random_state, 4) != 0) begin
+      if (kinds != SLIP_SWEEP_INSERTS && offset < SLIP_SWEEP_MAX_BITS) begin
+        drop = 1'b1;
+        length = offset + 1 + random_below(random_state, SLIP_SWEEP_MAX_BITS - offset);
+      end else if (kinds != SLIP_SWEEP_DROPS && offset > PLM_W - 1 - SLIP_SWEEP_MAX_BITS) begin
+        drop = 1'b0;
+        length = PLM_W - offset + random_below(random_state, SLIP_SWEEP_MAX_BITS - (PLM_W - offset) + 1);
+      end
+    end
+    risky = blocks[i] >= SLIP_SWEEP_SAFE_GAP && (i == 0 || gaps[i-1] >= SLIP_SWEEP_SAFE_GAP) &&
+        gaps[i] >= SLIP_SWEEP_SAFE_GAP;
+    place = slip_sweep_pick_place(drop, risky);
+    slip_sweep_slip(blocks[i], place, drop, length);
+  end
+
+  link_start(code, link_start_offset, ber, !noisy);
+  link_finish_slips(last_frame);
+endtask
+
 // Count the losses of lock seen by link_run
 int unsigned link_losses = 0;
 bit link_was_locked = 1'b0;
@@ -1076,6 +1253,8 @@ task automatic run_link_test(string name, output bit found);
     "rx_slip_pending": test_link_slip_pending();
     "rx_slip_marked_t4": test_link_slip_marked(PLM_CODE_T4);
     "rx_slip_marked_t3": test_link_slip_marked(PLM_CODE_T3);
+    "rx_slip_sweep_t3": slip_sweep_test(PLM_CODE_T3);
+    "rx_slip_sweep_t4": slip_sweep_test(PLM_CODE_T4);
     "rx_loss_relock": test_link_loss_relock();
     "rx_false_frame": test_link_false_frame();
     "rx_align_relock": test_link_align_relock();
