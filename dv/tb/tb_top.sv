@@ -390,6 +390,7 @@ module tb_top;
   `include "tb_top_link_tests.svh"
   `include "tb_top_ctrl_tests.svh"
   `include "tb_top_cover_tests.svh"
+  `include "tb_top_dense_tests.svh"
 
   // Run the named transmit test, found stays low for other names
   task automatic run_tx_test(string name, output bit found);
@@ -433,7 +434,7 @@ module tb_top;
   // Each test group answers in a process of its own. Verilator inlines every
   // task into the process that calls it, and one process holding all tests
   // made a single function that took the compiler over ten minutes.
-  localparam int unsigned TestGroups = 5;
+  localparam int unsigned TestGroups = 6;
   bit groups_go = 1'b0;
   int unsigned groups_answered = 0;
   bit test_done = 1'b0;
@@ -475,6 +476,13 @@ module tb_top;
     bit found;
     wait (groups_go);
     run_cover_test(test_name, found);
+    answer(found);
+  end
+
+  initial begin : dense_group
+    bit found;
+    wait (groups_go);
+    run_dense_test(test_name, found);
     answer(found);
   end
 
