@@ -7,8 +7,8 @@ localparam int unsigned DENSE_SWEEP_FRAMES_MIN = 10;
 localparam int unsigned DENSE_SWEEP_FRAMES_SPREAD = 5;
 localparam int unsigned DENSE_SWEEP_RATES = 5;
 
-// Lock and the first boundary can take four block periods with gaps and a bit offset, so
-// allow twice that before the written passes must show in RX_STATUS
+// Lock and the first boundary come two to three block periods after the line starts, later with
+// gaps, so allow eight periods of the longest kind before the written passes must show
 localparam longint DENSE_SWEEP_BOUNDARY_PERIODS = 8;
 
 // Background rates, the first without random errors
