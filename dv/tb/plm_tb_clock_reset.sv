@@ -53,6 +53,25 @@ module plm_tb_clock_reset (
     first_low_edge = longint'(edge_o);
   endtask
 
+  // Pulse the reset low and high again between two edges, fall_ps and rise_ps after the first
+  // No edge samples the pulse, so the H lines are written for the next edge by hand, low then
+  // high, after the flush of the current edge. The reset ends at that edge.
+  task automatic pulse_reset(int unsigned fall_ps, int unsigned rise_ps, output longint end_edge);
+    if (fall_ps == 0 || rise_ps <= fall_ps || rise_ps + 2 > 2 * TB_HALF_PERIOD) begin
+      $fatal(1, "reset pulse from %0d to %0d ps does not fit between two edges", fall_ps, rise_ps);
+    end
+    @(posedge clk_o);
+    #(fall_ps);
+    rst_no = 1'b0;
+    #(rise_ps - fall_ps);
+    rst_no = 1'b1;
+    end_edge = longint'(edge_o);
+    if (rise_ps < TB_HALF_PERIOD) #(TB_HALF_PERIOD - rise_ps + 1);
+    else #1;
+    trace_put(TRACE_H, $sformatf("H %0d 0", end_edge));
+    trace_put(TRACE_H, $sformatf("H %0d 1", end_edge));
+  endtask
+
   // Release the reset right after an edge, so it is first sampled high at the next edge
   task automatic release_reset(output longint end_edge);
     @(posedge clk_o);

@@ -18,14 +18,23 @@ module plm_tb_pass_trace
   longint      pass_edge = -1;
   int unsigned pass_issued = 0;
 
+  // Note every fall of the reset, because a pulse between two edges is never sampled low
+  bit          reset_fell = 1'b0;
+
+  always @(negedge rst_ni) reset_fell = 1'b1;
+
   // Write every pass at the next boundary, by which it has applied its last group, and every
   // skip count on its own, because a pass can report skips after that boundary
+  // A reset closes the open pass. After a pulse between two edges the edge that follows it is
+  // then taken as usual, since the block runs from that edge on.
   always @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni || reset_fell) begin
       if (pass_edge >= 0)
         trace_put(TRACE_P, $sformatf("P %0d %0d %0d", edge_i, pass_edge, pass_issued));
-      pass_edge = -1;
-    end else begin
+      pass_edge   = -1;
+      reset_fell  = 1'b0;
+    end
+    if (rst_ni) begin
       if (boundary_i) begin
         if (pass_edge >= 0)
           trace_put(TRACE_P, $sformatf("P %0d %0d %0d", edge_i, pass_edge, pass_issued));

@@ -67,10 +67,21 @@ module plm_tb_syn_check
   logic [PLM_RX_PAIR_W-1:0] forming_q;
   logic [PLM_BLOCK_SLOTS-1:0] settled_q;
 
+  // Note every fall of the reset for both followers below
+  // A pulse between two edges is never sampled low, but it empties the store and the router,
+  // so the shadow and the open passes are cleared at the next edge, which then runs as usual.
+  bit store_reset_fell = 1'b0;
+  bit pass_reset_fell = 1'b0;
+
+  always @(negedge rst_ni) begin
+    store_reset_fell = 1'b1;
+    pass_reset_fell  = 1'b1;
+  end
+
   always @(posedge clk_i) begin
     int unsigned codeword;
     logic [PLM_RX_PAIR_W-1:0] slot;
-    if (!rst_ni) begin
+    if (!rst_ni || store_reset_fell) begin
       for (int unsigned pair = 0; pair < Slots; pair++) begin
         for (int unsigned index = 0; index < PLM_N; index++) shadow[pair][index] = '0;
       end
@@ -78,7 +89,9 @@ module plm_tb_syn_check
       arrival_slot = '0;
       inflight = 0;
       check_q <= 1'b0;
-    end else begin
+      store_reset_fell = 1'b0;
+    end
+    if (rst_ni) begin
       for (int unsigned lane = 0; lane < PLM_RX_ROW_LANES; lane++) begin
         if (arrive_upd_i[lane].valid) begin
           slot = arrival_slot;
@@ -299,9 +312,11 @@ module plm_tb_syn_check
     pass_t pass;
     int unsigned owner;
     int unsigned index;
-    if (!rst_ni) begin
+    if (!rst_ni || pass_reset_fell) begin
       open_passes.delete();
-    end else begin
+      pass_reset_fell = 1'b0;
+    end
+    if (rst_ni) begin
       cycle++;
       if (boundary_i) begin
         passes++;
