@@ -655,6 +655,259 @@ task automatic test_ctrl_rx_status_blocks();
   link_run(frame_end_edge(second_target + 6), 1'b1);
 endtask
 
+// Random reset sweep in mid-traffic
+
+typedef enum int unsigned {
+  RESET_SWEEP_PULSE,
+  RESET_SWEEP_HARD,
+  RESET_SWEEP_SOFT
+} reset_sweep_kind_e;
+
+localparam int unsigned RESET_SWEEP_EVENTS_MIN = 4;
+localparam int unsigned RESET_SWEEP_EVENTS_MAX = 6;
+
+// Periods allowed from an event to the unlocked read, to the relock and to unflagged words
+localparam longint RESET_SWEEP_UNLOCK_PERIODS = 8;
+localparam longint RESET_SWEEP_LOCK_PERIODS = 6;
+localparam longint RESET_SWEEP_TRAFFIC_PERIODS = 16;
+
+// Unflagged client words after the relock before the next event, about one block
+localparam longint RESET_SWEEP_CLEAN_WORDS = 400;
+
+// Quiet periods before the final snapshot and before a receive soft reset, enough for every
+// corrected block to be delivered and for the checker's window of periods around an edge
+localparam longint RESET_SWEEP_QUIET_PERIODS = 12;
+
+localparam int unsigned RESET_SWEEP_HALF_PS = TB_HALF_PERIOD;
+
+longint reset_sweep_clean_words = 0;
+
+// Count the unflagged client words
+always @(posedge clk) begin
+  if (rx_client_tvalid && !rx_client_tuser) reset_sweep_clean_words++;
+end
+
+// Pick the edge at which an event acts, at a random place in the block period
+// Places are counted from the edge at which line word 1 of a block reaches the receiver.
+function automatic longint reset_sweep_place(output string place);
+  longint word1;
+  longint offset;
+  longint now = longint'(edge_count);
+  word1 = ctrl_word1_edge(frame_at(now) + 1);
+  case (random_below(random_state, 3))
+    0: begin
+      offset = random_offset(1, 3);
+      place  = "right after aligned word 1";
+    end
+    1: begin
+      offset = random_offset(250, 380);
+      place  = "in mid-pass";
+    end
+    default: begin
+      offset = random_offset(0, FRAME_EDGES - 1);
+      place  = "at a random cycle";
+    end
+  endcase
+  while (word1 + offset < now + 8) word1 += FRAME_EDGES;
+  place = $sformatf("%0d cycles after line word 1 (%s)", offset, place);
+  return word1 + offset;
+endfunction
+
+// Restore the transmit code that rst_ni set back to T3
+task automatic reset_sweep_restore(plm_code_e code);
+  if (code != PLM_CODE_T3) start_in_code(code);
+endtask
+
+// Pulse rst_ni between the two edges before the given one
+task automatic reset_sweep_pulse(longint end_edge, plm_code_e code);
+  int unsigned fall_ps;
+  int unsigned rise_ps;
+  longint      seen_end;
+  fall_ps = 1 + random_below(random_state, 2 * RESET_SWEEP_HALF_PS - 4);
+  rise_ps = fall_ps + 1 + random_below(random_state, 2 * RESET_SWEEP_HALF_PS - 3 - fall_ps);
+  wait_edge(end_edge - 2);
+  u_clock.pulse_reset(fall_ps, rise_ps, seen_end);
+  if (seen_end != end_edge) begin
+    fail($sformatf("reset pulse ends at edge %0d, wanted %0d", seen_end, end_edge));
+  end
+  tx_hold_from = seen_end;
+  tx_start = seen_end;
+  $display("[%0d] rst_ni pulsed low from %0d to %0d ps after edge %0d, reset ends at edge %0d",
+           edge_count, fall_ps, rise_ps, seen_end - 1, seen_end);
+  reset_sweep_restore(code);
+endtask
+
+// Hold rst_ni low from the given edge for one to three edges, sometimes longer
+task automatic reset_sweep_hard(longint first_low, plm_code_e code);
+  int unsigned low_edges;
+  longint      reset_end;
+  logic [31:0] data;
+  low_edges = random_below(random_state, 4) == 0 ? 4 + random_below(random_state, 40)
+                                                 : 1 + random_below(random_state, 3);
+  wait_edge(first_low - 1);
+  hard_reset_pulse(low_edges, reset_end);
+  if (reset_end != first_low + low_edges) begin
+    fail($sformatf("rst_ni low from edge %0d to %0d, wanted %0d edge(s) from %0d", first_low,
+                   reset_end - 1, low_edges, first_low));
+  end
+
+  // First access at the first edge after the reset
+  read_reg(PLM_REG_RX_STATUS, data);
+  if (last_done != reset_end + 1) fail($sformatf("first access completed at edge %0d", last_done));
+  check_value("RX_STATUS after rst_ni", data, 32'h0);
+  reset_sweep_restore(code);
+endtask
+
+// Set tx_reset, rx_reset or both at the given edge and clear them one or more accesses later
+task automatic reset_sweep_soft(longint set_edge, logic [31:0] value);
+  logic [31:0] data;
+  int unsigned between;
+
+  // A transmit reset alone must cut a frame short, or the receiver keeps its lock
+  if (value == CTRL_TX_RESET &&
+      (set_edge - tx_start - COMMIT_LEAD) % FRAME_EDGES == FRAME_EDGES - 1) begin
+    set_edge++;
+  end
+  write_at(set_edge, PLM_REG_CTRL, value);
+  if (value[0]) begin
+    tx_hold_from = last_done + 1;
+    tx_start = NEVER;
+  end
+  $display("[%0d] CTRL set to %0h", last_done, value);
+
+  // Accesses while held, then the clears
+  between = random_below(random_state, 4);
+  repeat (between) begin
+    case (random_below(random_state, 3))
+      0: read_only(PLM_REG_TX_STATUS);
+      1: read_only(PLM_REG_CTRL);
+      default: begin
+        read_reg(PLM_REG_RX_STATUS, data);
+        if (value[1]) check_value("RX_STATUS in receive reset", data, 32'h0);
+      end
+    endcase
+  end
+  if (value == (CTRL_TX_RESET | CTRL_RX_RESET) && random_below(random_state, 2) == 0) begin
+    value = random_below(random_state, 2) == 0 ? CTRL_TX_RESET : CTRL_RX_RESET;
+    write_reg(PLM_REG_CTRL, value);
+    if (!value[0]) tx_start = last_done + 1;
+    $display("[%0d] CTRL set to %0h", last_done, value);
+    repeat (random_below(random_state, 3)) read_only(PLM_REG_RX_STATUS);
+  end
+  write_reg(PLM_REG_CTRL, 32'h0);
+  if (value[0]) tx_start = last_done + 1;
+  $display("[%0d] CTRL cleared after %0d accesses, reset ends at edge %0d", last_done, between,
+           last_done + 1);
+endtask
+
+// Wait for an unlocked read, the relock and a block of unflagged client words
+task automatic reset_sweep_recover(int unsigned number, longint event_edge);
+  logic [31:0] status;
+  longint      deadline;
+  longint      lock_edge;
+  longint      clean_start;
+  bit          unlocked = 1'b0;
+
+  // Poll RX_STATUS until it reads unlocked and then locked
+  deadline = event_edge + RESET_SWEEP_UNLOCK_PERIODS * FRAME_EDGES;
+  forever begin
+    read_reg(PLM_REG_RX_STATUS, status);
+    if (!status[RX_STATUS_LOCKED]) begin
+      if (!unlocked) deadline = last_done + RESET_SWEEP_LOCK_PERIODS * FRAME_EDGES;
+      unlocked = 1'b1;
+    end else if (unlocked) begin
+      break;
+    end
+    if (last_done > deadline) begin
+      fail($sformatf("event %0d at edge %0d: RX_STATUS reads %s at edge %0d", number, event_edge,
+                     unlocked ? "unlocked" : "locked without a loss", last_done));
+    end
+    repeat (30 + random_below(random_state, 120)) @(posedge clk);
+  end
+  lock_edge = last_done;
+
+  // Count unflagged client words from the relock on
+  clean_start = reset_sweep_clean_words;
+  deadline = lock_edge + RESET_SWEEP_TRAFFIC_PERIODS * FRAME_EDGES;
+  while (reset_sweep_clean_words < clean_start + RESET_SWEEP_CLEAN_WORDS) begin
+    if (longint'(edge_count) > deadline) begin
+      fail($sformatf("event %0d: %0d unflagged client words in %0d periods after the relock at %0d",
+                     number, reset_sweep_clean_words - clean_start,
+                     RESET_SWEEP_TRAFFIC_PERIODS, lock_edge));
+    end
+    rx_run_until(longint'(edge_count) + 100);
+  end
+  $display("[%0d] event %0d: relocked at edge %0d, %0d unflagged client words since", edge_count,
+           number, lock_edge, reset_sweep_clean_words - clean_start);
+  snapshot_counters(CNT_SNAPSHOT);
+endtask
+
+// Resets of every kind at random places, each followed by a relock and clean traffic
+task automatic reset_sweep_test(plm_code_e code, real ber);
+  int unsigned       events;
+  reset_sweep_kind_e kind;
+  logic [31:0]       value;
+  longint            at;
+  string             place;
+  bit                quiet;
+  bit                uncertain = 1'b0;
+  events = RESET_SWEEP_EVENTS_MIN +
+      random_below(random_state, RESET_SWEEP_EVENTS_MAX - RESET_SWEEP_EVENTS_MIN + 1);
+  max_edges = longint'(events * 42 + 70) * FRAME_EDGES;
+  rx_start(code, 5, 0, ber, 0);
+  u_trace.metadata("ctrl_end_to_end", "1");
+  u_trace.metadata("ctrl_exact_snapshots", "0");
+  $display("[%0d] reset sweep: %0d events in T%0d at BER %0.1e", edge_count, events,
+           code == PLM_CODE_T3 ? 3 : 4, ber);
+
+  // Lock and deliver before the first event
+  reset_sweep_recover(0, longint'(edge_count));
+
+  for (int unsigned number = 1; number <= events + 1; number++) begin
+    case (random_below(random_state, 8))
+      0, 1, 2: kind = RESET_SWEEP_PULSE;
+      3, 4: kind = RESET_SWEEP_HARD;
+      default: kind = RESET_SWEEP_SOFT;
+    endcase
+
+    // Close with a pulse only when a receive soft reset came in noise since the last rst_ni
+    if (number > events) begin
+      if (!uncertain) break;
+      kind = RESET_SWEEP_PULSE;
+    end
+    value = kind == RESET_SWEEP_SOFT ? 32'(1 + random_below(random_state, 3)) : 32'h0;
+
+    // Quiet the line before half of the receive soft resets
+    // The live counters run on through a receive soft reset, and the checker bounds the counts
+    // of the closed receive epoch only to a window of periods around its end, because a pass
+    // cut short counts up to a cycle that the model does not follow. A reset in noise thus
+    // keeps every later snapshot from being exact until rst_ni clears the counters.
+    quiet = value[1] && random_below(random_state, 2) == 0;
+    if (quiet) begin
+      set_channel_ber(0.0);
+      rx_run_until(longint'(edge_count) + RESET_SWEEP_QUIET_PERIODS * FRAME_EDGES);
+    end
+    at = reset_sweep_place(place);
+    $display("[%0d] event %0d: %s %0h at edge %0d, %s", edge_count, number, kind.name(), value,
+             at, place);
+    case (kind)
+      RESET_SWEEP_PULSE: reset_sweep_pulse(at, code);
+      RESET_SWEEP_HARD: reset_sweep_hard(at, code);
+      default: reset_sweep_soft(at, value);
+    endcase
+    if (quiet) set_channel_ber(ber);
+    if (kind != RESET_SWEEP_SOFT) uncertain = 1'b0;
+    else if (value[1] && !quiet) uncertain = 1'b1;
+    reset_sweep_recover(number, at);
+  end
+
+  // Quiet line, then the final snapshot against the model
+  set_channel_ber(0.0);
+  rx_run_until(longint'(edge_count) + RESET_SWEEP_QUIET_PERIODS * FRAME_EDGES);
+  exact_snapshot_at(longint'(edge_count) + 10);
+  rx_run_until(longint'(edge_count) + 2 * FRAME_EDGES);
+endtask
+
 // Run the named control test, found stays low for other names
 task automatic run_ctrl_test(string name, output bit found);
   found = 1'b1;
@@ -675,6 +928,8 @@ task automatic run_ctrl_test(string name, output bit found);
     "ctrl_loss_mid_pass_t3": test_ctrl_loss_mid_pass(PLM_CODE_T3, 2.0e-3);
     "ctrl_loss_mid_pass_t4": test_ctrl_loss_mid_pass(PLM_CODE_T4, 3.0e-3);
     "ctrl_rx_status_blocks": test_ctrl_rx_status_blocks();
+    "ctrl_reset_sweep_t3": reset_sweep_test(PLM_CODE_T3, 1.0e-3);
+    "ctrl_reset_sweep_t4": reset_sweep_test(PLM_CODE_T4, 1.5e-3);
     default: found = 1'b0;
   endcase
 endtask
