@@ -60,9 +60,12 @@ class TxCheck:
         for edge in range(trace.end_edge + 1):
             records = events.get(edge, ())
             accepts, writes, reads, lines = [], [], [], []
+            low_here = pulse = False
             for record in records:
                 if record.kind == "H":
                     rst_high = record.fields[0] == "1"
+                    low_here = low_here or not rst_high
+                    pulse = rst_high and low_here
                 elif record.kind == "A":
                     accepts.append(int(record.fields[0], 16))
                 elif record.kind == "W":
@@ -76,6 +79,10 @@ class TxCheck:
                     self.fail(f"edge {edge}: record before the first H line")
                 continue
 
+            # Clear the model for a reset pulse between two edges, traced as a low and a high H line
+            # at the edge after it, which no edge samples low
+            if pulse:
+                model.step(edge, False)
             self._check_line(model, edge, rst_high, lines, seen_lines)
             for record in reads:
                 self._check_read(model, edge, rst_high, record)
