@@ -811,6 +811,19 @@ module tb_plm_regfile;
     read_snapshots("counters after the one-edge reset");
   endtask
 
+  // Drive the setup phase of a CTRL write of zero and enter its access phase
+  task automatic start_ctrl_write();
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = AddrCtrl;
+    pwdata = '0;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+  endtask
+
   // Finish an access phase that a reset stretched into a wait state
   task automatic finish_stretched_access(string what);
     int edges = 0;
@@ -827,17 +840,9 @@ module tb_plm_regfile;
 
   task automatic test_reset_in_access();
     $display("regfile: reset pulse in the access phase of a write");
-    @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b1;
-    paddr = AddrCtrl;
-    pwdata = '0;
-    pstrb = 4'hF;
+    start_ctrl_write();
 
     // Pulse rst_ni low between a falling and the access edge
-    @(negedge clk);
-    penable = 1'b1;
     #1ns;
     rst_n = 1'b0;
     #2ns;
@@ -846,15 +851,7 @@ module tb_plm_regfile;
     read_expect(AddrCtrl, 32'h0, "CTRL after the pulse in an access");
 
     $display("regfile: reset of one edge in the access phase of a write");
-    @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b1;
-    paddr = AddrCtrl;
-    pwdata = '0;
-    pstrb = 4'hF;
-    @(negedge clk);
-    penable = 1'b1;
+    start_ctrl_write();
     rst_n = 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
