@@ -120,7 +120,7 @@ that matches nothing, and on one of class `unreachable`, `default` or
 whole, because `bch_dec_tables` compares it with its generator.
 
 The table below comes from `python3 dv/coverage/check.py --markdown` on the merged data of one
-`bash .ci/run` on a clean clone (198 entries, all 148 simulations of the lists merged). Files that
+`bash .ci/run` on a clean clone (all 156 simulations of the lists merged). Files that
 the table leaves out are excluded as a whole. Cover points are counted under the unit that holds
 them, and the bound testbench modules under `plm_tb_cover` and `plm_tb_cover_decode`. Four cover
 points are excluded with their reasons (134 of 134 counted points hit).
@@ -142,7 +142,7 @@ points are excluded with their reasons (134 of 134 counted points hit).
 | `plm_wm_flip_queue` | 63/63 (100.0 %) | 10/10 (100.0 %) | none |
 | `plm_wm_bank` | 137/138 (99.3 %) | 51/52 (98.1 %) | none |
 | `plm_window_mem` | 111/111 (100.0 %) | 33/33 (100.0 %) | none |
-| `plm_rx_ctrl` | 68/68 (100.0 %) | 30/30 (100.0 %) | none |
+| `plm_rx_ctrl` | 71/71 (100.0 %) | 38/38 (100.0 %) | none |
 | `plm_dfr_overhead` | 46/46 (100.0 %) | 16/16 (100.0 %) | none |
 | `plm_dfr_pack` | 48/48 (100.0 %) | 23/23 (100.0 %) | none |
 | `plm_deframer` | 224/224 (100.0 %) | 95/95 (100.0 %) | 5/5 |
@@ -156,8 +156,8 @@ points are excluded with their reasons (134 of 134 counted points hit).
 | `plm_syn_store` | 121/121 (100.0 %) | 42/42 (100.0 %) | none |
 | `plm_sched` | 103/103 (100.0 %) | 40/40 (100.0 %) | none |
 | `plm_route_fifo` | 38/38 (100.0 %) | 18/18 (100.0 %) | none |
-| `plm_corr_router` | 390/393 (99.2 %) | 103/104 (99.0 %) | none |
-| `plm_rx_decode` | 25/25 (100.0 %) | 5/5 (100.0 %) | none |
+| `plm_corr_router` | 393/396 (99.2 %) | 103/104 (99.0 %) | none |
+| `plm_rx_decode` | 28/28 (100.0 %) | 9/9 (100.0 %) | none |
 | `plm_regfile` | 176/176 (100.0 %) | 79/79 (100.0 %) | 32/32 |
 | `plm_fec_top` | 3/3 (100.0 %) | 2/2 (100.0 %) | none |
 | `plm_tb_cover` | | | 48/48 |
@@ -184,7 +184,7 @@ points are excluded with their reasons (134 of 134 counted points hit).
 |---|---|---|---|
 | Line to client latency, continuous line | constant, at most 3,375 cycles | 3,179 cycles for every word of every unmarked block, across switches, slips, relock, `RX_PASSES` changes and bit offsets | `top_rx`, `top_link` and `top_ctrl` lists |
 | Latency on a line with gaps | constant in valid words plus cycles | 3,164 valid words plus 15 cycles for every timed word | `rx_gaps_boundary`, `rx_gaps_count`, `rx_gaps_pass`, `rx_t4_offset` |
-| Relock after a slip | within 4 block periods | at most 897 valid words (1.99 periods) over 12 slips, at random bit positions and at word offsets 0 and 511 | `rx_slip_drop_t3`, `rx_slip_insert_t4`, `rx_slip_word_edge`, `rx_slip_random`, `rx_slip_pending` |
+| Relock after a slip | within 4 block periods | at most 897 valid words (1.99 periods) over 12 slips, at random bit positions and at word offsets 0 and 511. At most 2.99 periods over 726 slips of 1 to 8 bits in the slip sweep, run once outside the lists on 160 seeds (1001 to 1080 and 2001 to 2080) | `rx_slip_drop_t3`, `rx_slip_insert_t4`, `rx_slip_word_edge`, `rx_slip_random`, `rx_slip_pending`, `rx_slip_sweep_t3`, `rx_slip_sweep_t4` |
 | Residual errors, t=3 at 2.0e-3, five passes | none over 400 blocks | none over 420 blocks of seed 11, stored syndromes equal to those recomputed from memory at 418 boundaries. Over more blocks the target is missed, see [Residual block error rate](#residual-block-error-rate) | `make test-long` (`rx_long_t3`) |
 | Residual errors, t=4 at 3.0e-3, five passes | none over 400 blocks | none over 420 blocks, stored syndromes equal to those recomputed from memory at 418 boundaries | `make test-long` (`rx_long_t4`) |
 | Pass length, t=3 at 2.0e-3, five passes (median / 99% / max) | ends by cycle 425 | 397 / 398 / 399 cycles, last issue at most cycle 379 | `make test-long` (`rx_long_t3`), `dv/unit/rx_decode/margin_report.py` |
@@ -199,9 +199,9 @@ points are excluded with their reasons (134 of 134 counted points hit).
 | Pass length and router cycles with one line lane inverted at 5 %, t=3 / t=4 (median / 99% / max) | ends by cycle 425, at most 8 extra cycles, no skipped group or late pass | pass end 397 / 398 / 399 and 398 / 400 / 401 cycles, last issue at most cycle 379. Extra router cycles 0 / 2 / 3 and 1 / 4 / 5, router hold cycles at most 0 and 3. 0 groups skipped and 0 late passes over 114 and 115 passes | `make test-long` (`rx_long_lane_t3`, `rx_long_lane_t4`), `dv/unit/rx_decode/margin_report.py` |
 | Client words a frame, saturating client | 421 (t=3), 412 (t=4) | 421, 412 | `tx_t3_saturate`, `tx_t4_saturate` |
 | Steady 200 Gb/s client held off | never | never | `tx_steady_200g` |
-| Setup slack at the slow corner after synthesis, 450 MHz | no negative slack | +400.3 ps for the whole block (`plm_fec_top`, 2,810,205 cells, 242,518 flops, 152 macros, 466,897.3 um2), assembled from its parts. The receive core has +452.3 ps (2,382,739 cells), the decode loop +551.3 ps (1,202,371 cells), and the units +327.7 ps (`plm_tx_framer`) to +1,260.2 ps (`plm_syndrome_engine`). Timing is taken before placement, with no wires | `make synth`, table in `syn/README.rst` |
+| Setup slack at the slow corner after synthesis, 450 MHz | no negative slack | +246.8 ps for the whole block (`plm_fec_top`, 2,815,907 cells, 244,509 flops, 160 macros, 468,763.2 um2), assembled from its parts. The receive core has +234.7 ps (2,388,140 cells), the decode loop +169.7 ps (1,220,528 cells), and the units +3.0 ps (`plm_tx_framer`) to +505.3 ps (`plm_stair_encoder`). Hold at the fast corner misses by 1.6 ps in the router and the units that hold it (Known issues). Timing is taken before placement, with no wires, on commit `5a6f9ac`, whose RTL differs from this release only in assertions and cover points | `make synth`, table in `syn/README.rst` |
 | Planted faults caught | 30, at most two waived | 27 of 30 killed, m036 proved equivalent by eqy, m011 and m034 survive and are waived. The six rows of the rebuilt decode loop were drawn again on the new RTL | `make test` (`mutants`) |
-| `.ci/run` time, clean clone | about half an hour on 8 cores, within 60 minutes on two cores | 14 minutes 0 s on 8 cores with an empty HOME and compiler cache, while two synthesis runs used two further cores: lint, elab, 16 proofs, every test with coverage, the coverage check and the mutant run (228 s, 671 CPU-seconds), 190 passed, 0 failed, 9 known failures, 3,658 CPU-seconds in builds, tests and checks. Under `taskset -c 0,1` on the same commit the run took 29 minutes 5 s with the same verdicts | `bash .ci/run` |
+| `.ci/run` time, clean clone | about half an hour on 8 cores, within 60 minutes on two cores | 29 minutes 22 s on 8 cores with an empty HOME and compiler cache, while the synthesis of the receive core and the block ran beside it: lint, elab, 16 proofs, every test with coverage, the coverage check and the mutant run (489 s, 1,612 CPU-seconds), 199 passed, 0 failed, 9 known failures, 3,876 CPU-seconds in builds and 5,405 in tests and checks. Under `taskset -c 0,1` the run was not repeated after the sweeps were added. An earlier commit, with 190 tests, took 29 minutes 5 s there | `bash .ci/run` |
 | Cost of coverage in the test run | reported | A top-level simulation takes about 2.4 times its CPU time (`ctrl_reset_tx`, 20.2 s with coverage against 8.3 s without, same seed, run side by side). The coverage builds took 1,128 CPU-seconds for the top-level testbench, 676 for the receive core, 314 for the decode loop and 270 for the syndrome store, on two cores of a machine that other builds kept at a load of about 20. Top-level builds without coverage on other branches took 1,211 to 1,481 CPU-seconds in the same hour, so the build cost is within that spread. The whole coverage run of the test lists took 3,140 CPU-seconds in builds and 2,445 in tests and checks, 127 simulations merged. Its wall time says nothing on that machine, and the whole `.ci/run` with coverage has not been timed | `dv/run_tests.py --coverage --jobs 2` on the test lists without lint, elab and the mutants |
 
 ### Residual block error rate
@@ -295,36 +295,45 @@ The block is about 2.8 million cells after synthesis, far past what this
 machine can route, so `make pnr UNIT=<name>` lays it out unit by unit from the
 same `syn/config.mk` and `syn/constraint.sdc` as `make synth`. Each run goes
 through detailed route and the flow's final reports, and `syn/pnr_report.py`
-prints the figures below. The ports are timed against a virtual clock that
-carries the block's clock latency, with separate minimum and maximum delays on
-every port (`syn/README.rst`, Place and route). A unit passes with every net
-routed, no router DRC violation, and no negative setup or hold slack at WC or
-BC at 450 MHz.
+prints the figures below. Every port has separate minimum and maximum delays,
+counted from the arrival of `clk_i` at a flop of the unit, which stands for a
+flop of the neighbouring unit on a balanced block clock tree
+(`syn/README.rst`, Constraints and Clock insertion delay). A unit passes with
+every net routed, no router DRC violation, and no negative setup or hold slack
+at WC or BC at 450 MHz.
 
-| Unit | Cells | Area (um2) | Utilization | WNS WC (ps) | TNS WC (ps) | WHS BC (ps) | Unrouted nets | DRC | Result |
-|---|---|---|---|---|---|---|---|---|---|
-| `plm_syn_bank` | 10,938 | 1,931.7 | 41.0 % | +429.4 | 0 | +5.2 | 0 | 0 | pass |
-| `plm_regfile` | 3,658 | 493.7 | 43.8 % | +432.8 | 0 | +8.4 | 0 | 0 | pass, second run |
+| Unit | Cells | Area (um2) | Utilization | WNS WC (ps) | TNS WC (ps) | WHS BC (ps) | WHS WC (ps) | Unrouted nets | DRC | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `plm_wm_bank` | 15,583 | 4,843.2 | 40.6 % | +24.1 | 0 | +29.0 | +50.9 | 0 | 0 | pass |
+| `plm_syn_bank` | 10,830 | 1,929.7 | 41.3 % | +23.9 | 0 | +19.8 | +59.1 | 0 | 0 | pass |
+| `plm_regfile` | 3,942 | 520.8 | 43.3 % | +60.9 | 0 | +25.9 | +25.7 | 0 | 0 | pass |
+| `plm_rx_ctrl` | 2,579 | 310.5 | 48.0 % | +348.4 | 0 | +22.8 | +22.2 | 0 | 0 | pass |
+| `plm_sched` | 914 | 108.4 | 43.4 % | +429.2 | 0 | +36.3 | +43.7 | 0 | 0 | pass |
+| `plm_deframer` | 37,656 | 5,376.9 | 40.8 % | +127.9 | 0 | +23.3 | +32.4 | 0 | 0 | pass |
 
-Every other unit is listed under Known issues with the reason it has no
-layout.
+These are the six units that `make pnr` lays out whole (`PNR_UNITS` in
+`syn/Makefile`), run on commit `b1db731`. Their RTL and the flow settings have
+not changed since, apart from an assertion of `plm_regfile`, which synthesis
+leaves out, and a package constant that none of them uses. Setup at BC
+passes by 108 ps or more in each. The units past 40,000 cells and the
+assemblies are not laid out, so the block does not meet the sign-off of
+`make pnr` (Known issues).
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | T3 at 2.0e-3 misses the residual-error target (`rx_long_t3_seed108` in `dv/lists/known_failures.txt`) | The model flags about one block in 3,100 after start-up (34 in 105,000), so about one run of 400 consecutive blocks in eight has a flagged block. The RTL flagged one block in 24 runs of 401 blocks. Every block that the model flagged had its own bits correct at delivery, and those whose reasons were recorded were flagged because the syndrome of their newer pair was still nonzero when delivery started. In the RTL run of seed 108 the block of frame 386 was flagged with all 421 words correct, and `RX_CNT_FAILED_CW` counted one codeword. No block was delivered unflagged with a wrong payload bit. See [Residual block error rate](#residual-block-error-rate) |
-| Dense corrections aimed at one store bank skip groups (`rx_decode_dense_skip`, `_eight`, `_two_banks`, `_split` and the five `rx_decode_deadline_*` cases, all in `dv/lists/known_failures.txt`) | A dense group corrects t bits in each of its eight codewords, all crossing into the 15 codewords that one store bank holds, so it sends 15 updates to that bank, or 30 when half of the bits lie in the column part. The router admits a group only while its work can settle before the next boundary, and drops the rest of the pass once one group does not fit, so these cases skip 7 to 352 groups where the tests allow none. No pass is late, and every pass equals the model run over the groups it applied. The previous store, whose merging pool of 32 entries a bank missed 450 MHz, took the first of these cases without a skip (`doc/design_review.rst`, rows D6 and D7). Random errors at the target rates and a noisy line lane skip no group, because the store interleave spreads a line lane over 15 banks. The top-level tests with t errors in every column (`rx_dense_cols_*`) skip groups and pass by their own rules |
+| Dense corrections aimed at one store bank skip groups (`rx_decode_dense_skip`, `_eight`, `_two_banks`, `_split` and the five `rx_decode_deadline_*` cases, all in `dv/lists/known_failures.txt`) | A dense group corrects t bits in each of its eight codewords, all crossing into the 15 codewords that one store bank holds, so it sends 15 updates to that bank, or 30 when half of the bits lie in the column part. The router admits a group only while its work can settle before the next boundary, and drops the rest of the pass once one group does not fit, so these cases skip 7 to 352 groups where the tests allow none. No pass is late, and every pass equals the model run over the groups it applied. The previous store, whose merging pool of 32 entries a bank missed 450 MHz, took the first of these cases without a skip (`doc/design_review.rst`, rows D6 and D7). Random errors at the target rates and a noisy line lane skip no group, because the store interleave spreads a line lane over 15 banks. The top-level tests with t errors in every column (`rx_dense_cols_*`) skip groups and pass by their own rules. Over 400 seeds of the dense sweep, run once outside the lists (`rx_dense_sweep_t3` and `rx_dense_sweep_t4` with seeds 1001 to 1200 and 2001 to 2200), no pass was late, but the latest pass ended at cycle 448, the last the design allows |
 | The router's admission bound rests on service figures that are argued, not proved | The bound takes a store bank to apply one queued update every 2 cycles, at most 3 cycles behind over any stretch in which its FIFO head waits, and a window-memory bank one flip every 3 cycles. The store figure is argued from the spacing of a bank's issue reads, write-backs and arrivals (`doc/design_review.rst`, row A5) and checked in every decode-loop simulation by `StoreServiceLag`, which saw at most 2 cycles of lag in the `rx_decode` list. The window-memory figure is not checked that way. A busy window bank applies a flip every 2 cycles, but arrival writes and delivery reads close together can leave it a cycle or two behind the 3-cycle interval over its first flips, and the decode-loop testbench drains its window banks one flip a cycle. Only `ScatterBeforeBoundary` and `SummarizedSettledAtBoundary` check that admitted groups settle in time, and the proof harnesses let the router cut in any cycle but do not prove the bound. The bound is cautious for groups of the three oldest pairs, so dense errors there cut a pass early |
+| The specification does not say which of two slip targets is taken | A frame with no hit at the expected offset and CRC-valid copies with the expected count at two shifts within 8 bits is a slip to either (`doc/interface.rst`, Acquisition and lock). The reference model takes the first of -8 to -1 and 1 to 8 in that order. No test puts two targets in one frame, so the RTL's choice is not compared with the model's |
 | A router drop in the boundary cycle would not carry the cut into the next pass | Only the issue deadline, which stops issue well before the boundary, keeps groups of an old pass from reaching the router in that cycle. No test aims at it |
-| Soft-reset paths through the clear pins are not signed off | The clear and preset arcs are on in every flow stage. After synthesis the paths from a direction's `rst_ni` through a clear pin fail by 0.4 to 26 ns in the units, because the reset net is not yet buffered (`syn/README.rst`, Reset paths). No layout has run with the arcs on, and the assemblies, which hold the soft-reset tree from the `CTRL` flops, were not run with them. The first cycle of a soft reset no longer depends on the clear: the register file masks the inputs of that direction and the top gates the three port enables, both from the `CTRL` flops |
-| Four units are not timed with the one-cycle port budget | `plm_syndrome_engine`, `plm_stair_encoder`, `plm_rx_core` and `plm_fec_top` were not synthesized with the current constraints (`syn/README.rst`, Results). Every other unit meets setup at WC with them, the router by 68.1 ps and the decode loop by 6.7 ps before layout, on paths into the router's admission registers |
+| The release of a soft reset is not timed | Recovery and removal at every clear pin are timed from `rst_ni` in the six routed units. The soft-reset trees, which start at the `CTRL` flops and run through `plm_rst_gate` into each direction, exist only in `plm_rx_core` and `plm_fec_top`. These are synthesized but not laid out, and before placement the timing report turns recovery and removal off, because the reset net is not yet buffered. So no run times the release of `CTRL.tx_reset` or `CTRL.rx_reset`. The first cycle of a soft reset does not depend on the clear: the paths through the clear pins are declared false with their reasons, the register file masks the inputs of that direction and the top gates the three port enables from the `CTRL` flops (`syn/README.rst`, Reset paths) |
 | The receive-core testbench tells a marked block by where it falls in the run | A flagged block that comes before the first good word after the start or a receive reset, or in a test that slips or loses lock, is taken as marked and its words must be zero. Any other flagged block is taken as delivered as it stands, compared with the sent words for a count of differing bits, and counted as a failed block. A block flagged by its syndromes in a test that slips or loses lock would therefore fail the zero check, and an untrusted count cannot be told from a count of all slots |
-| Reset guards of the assertions reach back at most 15 edges | `PLM_RESET_HELD` counts the edges since a reset in a 4-bit counter, so a check that needed more than 15 would never run. The deepest guard is 5 edges. A reset pulse that falls and rises between two edges is not driven by any test, and the testbench APB master is not reset |
-| Hold slack before placement is negative on register to output paths | Every unit shows about -91 to -93 ps at BC after synthesis on a path from a flop to an output, because the ports are timed against `clk_block` with its 130 ps latency while the unit's own clock is still ideal. The clock tree adds the unit's insertion delay. `plm_corr_router` also has -1.6 ps from a flop to the write data of its input FIFO macros, hidden behind that figure. The router has not been laid out, so its hold repair has not been run |
-| No unit is laid out with the current RTL and constraints | `make pnr` takes one unit at a time through the stock flow to detailed route. `plm_syn_bank` and `plm_regfile` passed (table above) before the soft-reset masks, the clear arcs and the one-cycle port budget, so their layouts are out of date. `plm_rx_ctrl`, `plm_sched`, `plm_wm_bank` and `plm_deframer` have not been run, because a run took up to 139 minutes on the shared machine. `plm_tx_framer` and `plm_bch_dec` would need more memory than one run may use beside other work, and the units past 40,000 cells and the assemblies are laid out by no run (`syn/README.rst`, Units not laid out). Without every unit routed, the block does not pass the sign-off of `make pnr` |
-| `plm_syn_bank` was laid out without a hold margin | Its run came before `HOLD_SLACK_MARGIN = 20` was set and met hold at BC by 5.2 ps. `plm_regfile` missed hold at BC by 5.9 ps without the margin and met it by 8.4 ps with it |
-| One port latency serves both corners | The virtual clock `clk_block` carries 130 ps of insertion delay. The routed units showed 60 to 102 ps at BC and 118 to 175 ps at WC, so setup at WC on input paths is up to 45 ps optimistic, and register-to-output hold paths of small units lean on the hold margin |
+| Reset guards of the assertions reach back at most 15 edges | `PLM_RESET_HELD` counts the edges since a reset in a 4-bit counter, so a check that needed more than 15 would never run. The deepest guard is 5 edges. Reset pulses that fall and rise between two edges are driven by the register file's unit test and by `ctrl_reset_sweep_t3` and `ctrl_reset_sweep_t4`. The sweep applies one reset at a time, never with an APB access in flight across `rst_ni`, because the testbench APB master is not reset, and it does not read `IRQ_STATUS` around the resets. The cover point `hard_reset_in_traffic` samples `rst_ni` at edges, so it does not count a pulse |
+| The router misses hold at BC after synthesis | `make synth` gives `plm_corr_router` and the assemblies that hold it a WHS of -1.6 ps at BC, from a flop to the write data of the router's input FIFO macros, whose hold time of 50 ps exceeds the flop's clock-to-output. The flow adds hold buffers at placement, and the router is not laid out, so no run shows the repair |
+| The units past 40,000 cells and the assemblies are not laid out | `make pnr` lays out six units, which pass (see [Place and route](#place-and-route)). `plm_tx_framer` and `plm_bch_dec` would need more memory than one run may use beside other work, and `plm_rx_framer`, `plm_corr_router`, `plm_syndrome_engine`, `plm_stair_encoder`, the store, the window memory, the decode loop, the receive core and the block are several times what a run can route (`syn/README.rst`, Units not laid out). Paths between units are held to one cycle by the port budgets, and no routed timing covers them. Without every unit routed, the block does not pass the sign-off of `make pnr` |
+| Port delays assume a balanced block clock tree | The ports of a unit are timed from the clock arrival at one of its own flops, taken to stand for a flop of the neighbour. The routed units have insertion delays of 42 to 142 ps at BC and 86 to 238 ps at WC (`make pnr`, `syn/README.rst`, Clock insertion delay), so the block's tree must balance them, and no assembled layout shows that it does |
 | The netlist main tests check only what the documents fix | The deframer's netlist test does not reach delivery after a relock, and it checks the bad-block event only between the words of the blocks around it, because its cycle is given only as the one in which the slot of word 0 reaches the output. The store bank's test checks the merged flag only in the documented cases and its FIFO fill between bounds while arrivals and write-backs share the read port (`syn/netlist/README.rst`). The register file's netlist test leaves out the counter saturation test (16.8 million cycles) unless asked. The strict macro models, which make read data unknown after a cycle without a read and on a register file read of the address written at the same edge, are used by every netlist test and by the `rx_core` and `top_rx` lists |
 | The netlists of the block, the receive core and the transmit path are not simulated | Scaled from the transmit framer's Icarus run (`make -C syn netlist UNIT=plm_tx_framer`, 0.24 million cell-cycles a second), a short clean run in each code would take about 75 hours and 30 GB for `plm_fec_top` and 63 hours and 25 GB for `plm_rx_core`, beyond the machine's 24 GB, after 144 minutes of synthesis of the parts. The transmit path would take about 11 hours and has no Icarus testbench. Figures in `syn/netlist/README.rst` |
 | The elab checks are shown at full size only for a loop | A loop planted across two deframer modules made `make elab` fail. Planted latch, undriven and multiply driven cases have not been run at full size, because those runs ran out of memory |
@@ -333,6 +342,7 @@ layout.
 | Verilator 5.052 counts no hit for a statement that returns from a function | A function whose arms return shows them missed while they run, so `decode_address` of `plm_regfile` is excluded with this reason. Functions written with assignments are counted. Package functions that the RTL calls, such as `gf_mul` in `plm_gf_pkg`, carry no line points at all, so their coverage is not measured |
 | Coverage does not see code that elaboration removes | Generate arms that no build selects and functions that run only at elaboration have no points or are excluded, so a parameter value that no build uses is not reported as missed |
 | Mutants m011 and m034 are waived | m011 removes a check that the syndrome check stage repeats, and m034 turns off a router assertion that reads only decoder outputs. Both equivalences are argued in `dv/mutants/waivers.txt`, not proved with eqy. m036 is proved equivalent by eqy in every mutant run |
+| The receive checker compares no counter | `dv/model/check_rx.py` prints the model's counters but does not compare them with the design's, so in the `top_rx` and `top_link` lists only the testbench's own checks of slips, skipped groups and late passes look at counters. The control checker of the `top_ctrl` list compares the counter snapshots with the model |
 | Corrected-bit counters at the top level are compared with the model only at snapshots in quiet stretches | Increments that land in the cycle of a snapshot or clear cannot be aimed at from the ports |
 | Counter saturation and `CNT_SATURATED` are not reached at the top level | Traffic cannot reach 2^32 in a test, so the register file's unit test reaches them |
 | Set-versus-clear order of the receive interrupt sources is not tested at the top level | Their set edge is not fixed by the specification, so it cannot be aimed at |
@@ -346,4 +356,3 @@ layout.
 | Some proof properties live only in the proof harnesses | The transmit FIFO's data scoreboard, the properties that span the register file and the transmitter, and the router FIFO's followed group need a freely chosen value or a second unit, so no simulation checks them. The store bank proof assumes that arrivals and write-backs reach the bank, through its internals |
 | The router FIFO proof models the router side | The FIFO pops on a free input, and the scheduler's backlog input is the FIFO count only, so its deadline sees fewer groups than behind the real router's two stages. The order, credit and overflow properties do not depend on the deadline |
 | The receive lock and loss proofs cut the alignment search out | Its lanes are free inputs, limited to what the search guarantees (no hit at the first step, a hit only in the lane's own span), and nothing proves those limits against `plm_rx_align` |
-| The synthesis figures of `plm_rx_core` and `plm_fec_top` predate the interleaved store, the router's admission bound, the soft-reset masks and the one-cycle port budget | They were not run again after those changes. The units that changed were synthesized again with the current constraints (`syn/README.rst`, Results), and the router and the decode loop also on the RTL of the interleave alone |
