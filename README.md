@@ -201,7 +201,7 @@ points are excluded with their reasons (134 of 134 counted points hit).
 | Steady 200 Gb/s client held off | never | never | `tx_steady_200g` |
 | Setup slack at the slow corner after synthesis, 450 MHz | no negative slack | +246.8 ps for the whole block (`plm_fec_top`, 2,815,907 cells, 244,509 flops, 160 macros, 468,763.2 um2), assembled from its parts. The receive core has +234.7 ps (2,388,140 cells), the decode loop +169.7 ps (1,220,528 cells), and the units +3.0 ps (`plm_tx_framer`) to +505.3 ps (`plm_stair_encoder`). Hold at the fast corner misses by 1.6 ps in the router and the units that hold it (Known issues). Timing is taken before placement, with no wires, on commit `5a6f9ac`, whose RTL differs from this release only in assertions and cover points | `make synth`, table in `syn/README.rst` |
 | Planted faults caught | 30, at most two waived | 27 of 30 killed, m036 proved equivalent by eqy, m011 and m034 survive and are waived. The six rows of the rebuilt decode loop were drawn again on the new RTL | `make test` (`mutants`) |
-| `.ci/run` time, clean clone | about half an hour on 8 cores, within 60 minutes on two cores | 29 minutes 22 s on 8 cores with an empty HOME and compiler cache, while the synthesis of the receive core and the block ran beside it: lint, elab, 16 proofs, every test with coverage, the coverage check and the mutant run (489 s, 1,612 CPU-seconds), 199 passed, 0 failed, 9 known failures, 3,876 CPU-seconds in builds and 5,405 in tests and checks. Under `taskset -c 0,1` on commit `54b28ee`, on an otherwise idle machine, 94 of the 207 entries had finished after 48 minutes with no failure, so the two-core limit is missed (Known issues). An earlier commit, with 190 tests, took 29 minutes 5 s there | `bash .ci/run` |
+| `.ci/run` time, clean clone | about half an hour on 8 cores, within 60 minutes on two cores | 29 minutes 22 s on 8 cores with an empty HOME and compiler cache, while the synthesis of the receive core and the block ran beside it: lint, elab, 16 proofs, every test with coverage, the coverage check and the mutant run (489 s, 1,612 CPU-seconds), 199 passed, 0 failed, 9 known failures, 3,876 CPU-seconds in builds and 5,405 in tests and checks. Under `taskset -c 0,1` on commit `54b28ee`, on an otherwise idle machine, fewer than half of the test runner's 207 entries had finished after 48 minutes, with no failure, so the two-core limit is missed (Known issues). An earlier commit, with 190 tests, took 29 minutes 5 s there | `bash .ci/run` |
 | Cost of coverage in the test run | reported | A top-level simulation takes about 2.4 times its CPU time (`ctrl_reset_tx`, 20.2 s with coverage against 8.3 s without, same seed, run side by side). The coverage builds took 1,128 CPU-seconds for the top-level testbench, 676 for the receive core, 314 for the decode loop and 270 for the syndrome store, on two cores of a machine that other builds kept at a load of about 20. Top-level builds without coverage on other branches took 1,211 to 1,481 CPU-seconds in the same hour, so the build cost is within that spread. The whole coverage run of the test lists took 3,140 CPU-seconds in builds and 2,445 in tests and checks, 127 simulations merged. Its wall time says nothing on that machine, and the whole `.ci/run` with coverage has not been timed | `dv/run_tests.py --coverage --jobs 2` on the test lists without lint, elab and the mutants |
 
 ### Residual block error rate
@@ -336,7 +336,7 @@ assemblies are not laid out, so the block does not meet the sign-off of
 | Port delays assume a balanced block clock tree | The ports of a unit are timed from the clock arrival at one of its own flops, taken to stand for a flop of the neighbour. The routed units have insertion delays of 42 to 142 ps at BC and 86 to 238 ps at WC (`make pnr`, `syn/README.rst`, Clock insertion delay), so the block's tree must balance them, and no assembled layout shows that it does |
 | The netlist main tests check only what the documents fix | The deframer's netlist test does not reach delivery after a relock, and it checks the bad-block event only between the words of the blocks around it, because its cycle is given only as the one in which the slot of word 0 reaches the output. The store bank's test checks the merged flag only in the documented cases and its FIFO fill between bounds while arrivals and write-backs share the read port (`syn/netlist/README.rst`). The register file's netlist test leaves out the counter saturation test (16.8 million cycles) unless asked. The strict macro models, which make read data unknown after a cycle without a read and on a register file read of the address written at the same edge, are used by every netlist test and by the `rx_core` and `top_rx` lists |
 | The netlists of the block, the receive core and the transmit path are not simulated | Scaled from the transmit framer's Icarus run (`make -C syn netlist UNIT=plm_tx_framer`, 0.24 million cell-cycles a second), a short clean run in each code would take about 75 hours and 30 GB for `plm_fec_top` and 63 hours and 25 GB for `plm_rx_core`, beyond the machine's 24 GB, after 144 minutes of synthesis of the parts. The transmit path would take about 11 hours and has no Icarus testbench. Figures in `syn/netlist/README.rst` |
-| `.ci/run` takes more than 60 minutes on two cores | Under `taskset -c 0,1` on commit `54b28ee`, 94 of the 207 entries (lint, elab, the proofs, the builds and 86 tests, with the mutant run under way) had finished after 48 minutes, with no failure. An earlier commit with 190 tests took 29 minutes 5 s. The cause of the increase, beyond the nine sweep and reset tests added since, was not analysed, and the end of that run was not awaited |
+| `.ci/run` takes more than 60 minutes on two cores | Under `taskset -c 0,1` on commit `54b28ee`, fewer than half of the test runner's 207 entries (elab, the proofs, the builds and about 90 tests, with the mutant run under way) had finished after 48 minutes, with no failure. An earlier commit with 190 tests took 29 minutes 5 s. The cause of the increase, beyond the nine sweep and reset tests added since, was not analysed, and the end of that run was not awaited |
 | The elab checks are shown at full size only for a loop | A loop planted across two deframer modules made `make elab` fail. Planted latch, undriven and multiply driven cases have not been run at full size, because those runs ran out of memory |
 | `make elab` takes two to five minutes | In the latest two-core CI run it took 129 s and 149 CPU-seconds (282 s and 321 CPU-seconds in an earlier one), with the two decoder widths read side by side (1,317 CPU-seconds before the decoders were split off). The top is read with the eight component decoders as black boxes, each decoder width (`TAG_W`) is read and checked on its own, and its port list takes the decoders' place in the whole-design checks. A decoder run also rejects any combinational path from an input to an output, so a loop cannot pass through a decoder, and every decoder input must be connected to a defined value. A planted open `enable_i` and a planted combinational `valid_o` each made the run fail on the decode loop |
 | The transmit frame count never reaches its wrap in a test | The count starts at 0 after every reset and a switch target is at most 1,023 frames ahead. The receive side is tested through the wrap with generated lines (`rx_wrap_switch`, `rx_wrap_switch_zero`). The transmit side of a switch across the wrap is proved at a 5-bit frame count (`plm_tx_framer_switch`, `make formal`), and its cover point `tx_switch_across_wrap` is excluded with this reason |
