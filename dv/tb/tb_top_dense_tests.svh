@@ -1,7 +1,5 @@
 // Dense correction sweep
 
-localparam int unsigned DENSE_SWEEP_GAP_MIN = 360;
-localparam int unsigned DENSE_SWEEP_GAP_MAX = 600;
 localparam int unsigned DENSE_SWEEP_FIRST_MAX = 10;
 localparam int unsigned DENSE_SWEEP_FRAMES_MIN = 10;
 localparam int unsigned DENSE_SWEEP_FRAMES_SPREAD = 5;
@@ -50,7 +48,6 @@ task automatic test_dense_sweep(plm_code_e code);
   longint      first_dense;
   longint      last_frame;
   bit          gaps;
-  int unsigned cycles;
   longint      total = 0;
   longint      period_edges = FRAME_EDGES;
   int unsigned dense_frames = 0;
@@ -87,12 +84,8 @@ task automatic test_dense_sweep(plm_code_e code);
 
   // Plan one gap in the middle of every period
   if (gaps) begin
-    for (longint frame = 0; frame <= last_frame + 2; frame++) begin
-      cycles = DENSE_SWEEP_GAP_MIN + random_below(random_state, DENSE_SWEEP_GAP_MAX - DENSE_SWEEP_GAP_MIN + 1);
-      u_channel.gap_before(link_word(frame, 0) + PLM_WORDS / 2, cycles);
-      total += cycles;
-    end
-    period_edges += DENSE_SWEEP_GAP_MAX;
+    total = link_plan_mid_gaps(last_frame);
+    period_edges += LINK_MID_GAP_MAX;
     $display("[%0d] dense sweep: %0d cycles of planned gaps", edge_count, total);
   end
 

@@ -385,12 +385,8 @@ endtask
 // Transmitted frame that the receiver takes as its lock block on a loopback from power-up
 localparam longint LINK_LOCK_FRAME = 2;
 
-// Drop or insert a run of up to 8 bits inside the frame of block B(k), so the slip is declared at B(k+1)
-function automatic void link_slip_in_block(longint block, bit drop, int unsigned length);
-  longint frame = LINK_LOCK_FRAME + block;
-  longint in_frame = longint'(PLM_OH_BITS) +
-      longint'(random_below(random_state, 32'(LINK_FRAME_BITS - PLM_OH_BITS - PLM_W)));
-  longint position = link_bit(frame, in_frame);
+// Drop or insert a run of bits at a line stream bit, and follow it in the frame shift
+function automatic void link_apply_slip(longint position, bit drop, int unsigned length);
   if (drop) begin
     u_channel.drop_bits(position, length);
     link_shift -= longint'(length);
@@ -399,6 +395,15 @@ function automatic void link_slip_in_block(longint block, bit drop, int unsigned
     link_shift += longint'(length);
   end
   link_slips++;
+endfunction
+
+// Drop or insert a run of up to 8 bits inside the frame of block B(k), so the slip is declared at B(k+1)
+function automatic void link_slip_in_block(longint block, bit drop, int unsigned length);
+  longint frame = LINK_LOCK_FRAME + block;
+  longint in_frame = longint'(PLM_OH_BITS) +
+      longint'(random_below(random_state, 32'(LINK_FRAME_BITS - PLM_OH_BITS - PLM_W)));
+  longint position = link_bit(frame, in_frame);
+  link_apply_slip(position, drop, length);
   $display("[%0d] slip: %0d bits %s at bit %0d of B(%0d), B(%0d) starts at bit %0d of line word %0d",
            edge_count, length, drop ? "dropped" : "inserted", in_frame, block, block + 1,
            link_bit(frame + 1, 0) % PLM_W, link_word(frame + 1, 0));
@@ -532,21 +537,12 @@ function automatic void slip_sweep_slip(longint block, slip_sweep_place_e place,
   longint position = slip_sweep_position(frame, place, drop, length);
   longint in_frame = position - link_bit(frame, 0);
   int unsigned start_offset = slip_sweep_word_offset();
-  string what = "inserted";
   string moved = "";
-  if (drop) begin
-    u_channel.drop_bits(position, length);
-    link_shift -= longint'(length);
-    what = "dropped";
-  end else begin
-    u_channel.insert_bits(position, length);
-    link_shift += longint'(length);
-  end
-  link_slips++;
+  link_apply_slip(position, drop, length);
   if (drop ? slip_sweep_word_offset() > start_offset : slip_sweep_word_offset() < start_offset)
     moved = ", next frame in another line word";
   $display("[%0d] slip %0d: %0d bits %s at bit %0d of B(%0d) (%s, word %0d, bit %0d), frame offset %0d to %0d%s",
-           edge_count, link_slips, length, what, in_frame, block, place.name(), position / PLM_W,
+           edge_count, link_slips, length, drop ? "dropped" : "inserted", in_frame, block, place.name(), position / PLM_W,
            position % PLM_W, start_offset, slip_sweep_word_offset(), moved);
 endfunction
 
@@ -1196,6 +1192,22 @@ function automatic void link_dense_frame(longint frame, int unsigned first_row, 
   end
 endfunction
 
+// Valid-word gaps in the middle of every block period, each 360 to 600 cycles long
+localparam int unsigned LINK_MID_GAP_MIN = 360;
+localparam int unsigned LINK_MID_GAP_MAX = 600;
+
+// Plan one mid-period gap in every frame up to two past the last, and return their sum
+function automatic longint link_plan_mid_gaps(longint last_frame);
+  longint      total = 0;
+  int unsigned cycles;
+  for (longint frame = 0; frame <= last_frame + 2; frame++) begin
+    cycles = LINK_MID_GAP_MIN + random_below(random_state, LINK_MID_GAP_MAX - LINK_MID_GAP_MIN + 1);
+    u_channel.gap_before(link_word(frame, 0) + PLM_WORDS / 2, cycles);
+    total += cycles;
+  end
+  return total;
+endfunction
+
 // Dense column errors from frame 6 on, t a column in rows 32 apart, five passes,
 // optionally with a long valid gap in the middle of every block period
 task automatic test_link_dense(plm_code_e code, link_dense_e rows, bit gaps);
@@ -1204,7 +1216,6 @@ task automatic test_link_dense(plm_code_e code, link_dense_e rows, bit gaps);
   longint      total = 0;
   int unsigned errors = code == PLM_CODE_T4 ? 4 : 3;
   int unsigned first_row;
-  int unsigned cycles;
   string       which = "every i";
   logic [31:0] skipped;
   logic [31:0] late;
@@ -1218,11 +1229,7 @@ task automatic test_link_dense(plm_code_e code, link_dense_e rows, bit gaps);
     link_dense_frame(frame, first_row, rows, errors);
   end
   if (gaps) begin
-    for (longint frame = 0; frame <= last_frame + 2; frame++) begin
-      cycles = 360 + random_below(random_state, 241);
-      u_channel.gap_before(link_word(frame, 0) + PLM_WORDS / 2, cycles);
-      total += cycles;
-    end
+    total = link_plan_mid_gaps(last_frame);
     $display("[%0d] %0d cycles of planned gaps, one in the middle of every frame", edge_count, total);
   end
   link_limit(last_frame, total);
